@@ -63,6 +63,10 @@ module bh_fv_snp
   ) snp ();
   bh_snp_chan_if txsnp ();
   bh_rsp_chan_if rxrsp ();
+  bh_rsp_chan_if rxrsp1 ();
+  assign rxrsp1.valid = 1'b0;
+  assign rxrsp1.ready = 1'b1;
+  assign rxrsp1.flit  = '0;
   bh_dat_chan_if rxdat ();
   bh_err_if err ();
 
@@ -113,7 +117,8 @@ module bh_fv_snp
       .node_id(HOME_ID),
       .snp    (snp),
       .txsnp  (txsnp),
-      .rxrsp  (rxrsp),
+      .rxrsp0 (rxrsp),
+      .rxrsp1 (rxrsp1),
       .rxdat  (rxdat),
       .err    (err)
   );

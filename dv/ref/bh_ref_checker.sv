@@ -38,10 +38,18 @@ module bh_ref_checker
     input logic [REQ_FLIT_W-1:0] rxreq_flit,
     input logic                  rxreq_lcrdv,
 
-    input logic                  rxrsp_flitpend,
-    input logic                  rxrsp_flitv,
-    input logic [RSP_FLIT_W-1:0] rxrsp_flit,
-    input logic                  rxrsp_lcrdv,
+    input logic                  rxrsp0_flitpend,
+    input logic                  rxrsp0_flitv,
+    input logic [RSP_FLIT_W-1:0] rxrsp0_flit,
+    input logic                  rxrsp0_lcrdv,
+
+    // Second response channel, not yet followed by the reference
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                  rxrsp1_flitpend,
+    input logic                  rxrsp1_flitv,
+    input logic [RSP_FLIT_W-1:0] rxrsp1_flit,
+    input logic                  rxrsp1_lcrdv,
+    // verilator lint_on UNUSEDSIGNAL
 
     input logic                  rxdat_flitpend,
     input logic                  rxdat_flitv,
@@ -232,10 +240,10 @@ module bh_ref_checker
           tx_mdat.opcode == DAT_LCRD_RETURN
       };
       tx_port = '{0, 0, 0, 1, 1};
-      rx_v = '{rxreq_flitv, rxrsp_flitv, rxdat_flitv, mem_rxrsp_flitv, mem_rxdat_flitv};
-      rx_c = '{rxreq_lcrdv, rxrsp_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv};
+      rx_v = '{rxreq_flitv, rxrsp0_flitv, rxdat_flitv, mem_rxrsp_flitv, mem_rxdat_flitv};
+      rx_c = '{rxreq_lcrdv, rxrsp0_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv};
       rx_req_f = rxreq_flit;
-      rx_rsp = rxrsp_flit;
+      rx_rsp = rxrsp0_flit;
       rx_dat = rxdat_flit;
       rx_mrsp = mem_rxrsp_flit;
       rx_mdat = mem_rxdat_flit;
@@ -258,7 +266,7 @@ module bh_ref_checker
       if (!rst_n) begin
         // Outputs are registered, so the first cycle of reset may still show the last values
         if (in_reset) begin
-          if ({rxreq_lcrdv, rxrsp_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv} != 0)
+          if ({rxreq_lcrdv, rxrsp0_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv} != 0)
             link_error(G_RESET, "reset", "LCRDV during reset", "low", "high");
           if ({rx_linkactiveack, mem_rx_linkactiveack, tx_linkactivereq, mem_tx_linkactivereq} != 0)
             link_error(G_RESET, "reset", "LINKACTIVE output during reset", "low", "high");

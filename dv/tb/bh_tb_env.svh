@@ -30,6 +30,7 @@ class bh_tb_env;
                virtual bh_tb_link_if mem_link_vif,
                virtual bh_tb_chan_if #(REQ_FLIT_W) rxreq_vif,
                virtual bh_tb_chan_if #(RSP_FLIT_W) rxrsp_vif,
+               virtual bh_tb_chan_if #(RSP_FLIT_W) rxrsp1_vif,
                virtual bh_tb_chan_if #(DAT_FLIT_W) rxdat_vif,
                virtual bh_tb_chan_if #(RSP_FLIT_W) txrsp_vif,
                virtual bh_tb_chan_if #(DAT_FLIT_W) txdat_vif,
@@ -43,7 +44,7 @@ class bh_tb_env;
     clock_vif = req_link_vif;
     sb   = new(cfg);
     mesh = new(cfg);
-    link = new(cfg, req_link_vif, rxreq_vif, rxrsp_vif, rxdat_vif, txrsp_vif, txdat_vif,
+    link = new(cfg, req_link_vif, rxreq_vif, rxrsp_vif, rxrsp1_vif, rxdat_vif, txrsp_vif, txdat_vif,
                txsnp_vif);
     snf  = new(cfg, mesh, mem_link_vif, mem_txreq_vif, mem_txdat_vif, mem_rxrsp_vif,
                mem_rxdat_vif);

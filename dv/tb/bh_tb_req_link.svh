@@ -7,6 +7,7 @@ class bh_tb_req_link;
   bh_tb_link_ctl                      ctl;
   bh_tb_chan_tx #(REQ_FLIT_W)         rxreq;
   bh_tb_chan_tx #(RSP_FLIT_W)         rxrsp;
+  bh_tb_chan_tx #(RSP_FLIT_W)         rxrsp1;
   bh_tb_chan_tx #(DAT_FLIT_W)         rxdat;
   bh_tb_chan_rx #(RSP_FLIT_W)         txrsp;
   bh_tb_chan_rx #(DAT_FLIT_W)         txdat;
@@ -16,6 +17,7 @@ class bh_tb_req_link;
   function new(bh_tb_cfg cfg, virtual bh_tb_link_if link_vif,
                virtual bh_tb_chan_if #(REQ_FLIT_W) rxreq_vif,
                virtual bh_tb_chan_if #(RSP_FLIT_W) rxrsp_vif,
+               virtual bh_tb_chan_if #(RSP_FLIT_W) rxrsp1_vif,
                virtual bh_tb_chan_if #(DAT_FLIT_W) rxdat_vif,
                virtual bh_tb_chan_if #(RSP_FLIT_W) txrsp_vif,
                virtual bh_tb_chan_if #(DAT_FLIT_W) txdat_vif,
@@ -23,7 +25,8 @@ class bh_tb_req_link;
     this.cfg = cfg;
     ctl   = new("req port", link_vif);
     rxreq = new("RXREQ", rxreq_vif);
-    rxrsp = new("RXRSP", rxrsp_vif);
+    rxrsp = new("RXRSP0", rxrsp_vif);
+    rxrsp1 = new("RXRSP1", rxrsp1_vif);
     rxdat = new("RXDAT", rxdat_vif);
     txrsp = new("TXRSP", txrsp_vif);
     txdat = new("TXDAT", txdat_vif);
@@ -38,6 +41,7 @@ class bh_tb_req_link;
   function void configure();
     rxreq.gap_pct   = cfg.link_gap_pct;
     rxrsp.gap_pct   = cfg.link_gap_pct;
+    rxrsp1.gap_pct  = cfg.link_gap_pct;
     rxdat.gap_pct   = cfg.link_gap_pct;
     txrsp.hold_pct  = cfg.credit_hold_pct;
     txdat.hold_pct  = cfg.credit_hold_pct;
@@ -49,6 +53,7 @@ class bh_tb_req_link;
     txdat.depth     = cfg.pick_depth();
     txsnp.depth     = cfg.pick_depth();
     rxrsp.starve_limit = 64;
+    rxrsp1.starve_limit = 64;
     rxdat.starve_limit = 64;
   endfunction
 
@@ -58,6 +63,7 @@ class bh_tb_req_link;
     ctl.reset();
     rxreq.reset();
     rxrsp.reset();
+    rxrsp1.reset();
     rxdat.reset();
     txrsp.reset();
     txdat.reset();
@@ -80,7 +86,7 @@ class bh_tb_req_link;
   endfunction
 
   function bit idle();
-    return rxreq.idle() && rxrsp.idle() && rxdat.idle();
+    return rxreq.idle() && rxrsp.idle() && rxrsp1.idle() && rxdat.idle();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -89,12 +95,14 @@ class bh_tb_req_link;
   function void sample();
     bit out_empty;
     bit in_back;
-    out_empty = (rxreq.credits == 0) && (rxrsp.credits == 0) && (rxdat.credits == 0);
+    out_empty = (rxreq.credits == 0) && (rxrsp.credits == 0) && (rxrsp1.credits == 0)
+        && (rxdat.credits == 0);
     in_back   = (txrsp.granted == 0) && (txdat.granted == 0) && (txsnp.granted == 0);
     ctl.step(out_empty, in_back);
     rxreq.sample(ctl.out_credit_ok());
     check_first_credit();
     rxrsp.sample(ctl.out_credit_ok());
+    rxrsp1.sample(ctl.out_credit_ok());
     rxdat.sample(ctl.out_credit_ok());
     txrsp.sample(ctl.in_active());
     txdat.sample(ctl.in_active());
@@ -159,6 +167,7 @@ class bh_tb_req_link;
   function void drive();
     rxreq.drive(ctl.out_run(), ctl.out_draining());
     rxrsp.drive(ctl.out_run(), ctl.out_draining());
+    rxrsp1.drive(ctl.out_run(), ctl.out_draining());
     rxdat.drive(ctl.out_run(), ctl.out_draining());
     txrsp.drive(ctl.in_run());
     txdat.drive(ctl.in_run());

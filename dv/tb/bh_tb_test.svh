@@ -102,13 +102,13 @@ class bh_tb_test;
     env.apb.expect_read(REG_CONFIG0, '1, config0, "CONFIG0");
     env.apb.expect_read(REG_CONFIG1, '1, config1, "CONFIG1");
     env.apb.expect_read(REG_NODE_ID, '1, node, "NODE_ID");
-    env.apb.expect_read(REG_CTRL, '1, 32'h3, "CTRL");
+    env.apb.expect_read(REG_CTRL, '1, 32'h7, "CTRL");
     env.apb.expect_read(REG_AGING, '1, AGING_RESET, "AGING");
     env.apb.expect_read(REG_STATUS, 32'h0000_0FF1, 32'h0000_0AA1, "STATUS");
     env.apb.read_unmapped(12'hFFC);
 
     if (!cfg.dmt_en || !cfg.dct_en) begin
-      ctrl = 32'h3;
+      ctrl = 32'h7;
       ctrl[CTRL_DMT_EN] = cfg.dmt_en;
       ctrl[CTRL_DCT_EN] = cfg.dct_en;
       env.apb.write(REG_CTRL, ctrl);

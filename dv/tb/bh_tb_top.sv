@@ -81,6 +81,7 @@ module tb;
 
   bh_tb_chan_if #(.W(REQ_FLIT_W)) rxreq (.clk(clk), .rst_n(rst_n));
   bh_tb_chan_if #(.W(RSP_FLIT_W)) rxrsp (.clk(clk), .rst_n(rst_n));
+  bh_tb_chan_if #(.W(RSP_FLIT_W)) rxrsp1 (.clk(clk), .rst_n(rst_n));
   bh_tb_chan_if #(.W(DAT_FLIT_W)) rxdat (.clk(clk), .rst_n(rst_n));
   bh_tb_chan_if #(.W(RSP_FLIT_W)) txrsp (.clk(clk), .rst_n(rst_n));
   bh_tb_chan_if #(.W(DAT_FLIT_W)) txdat (.clk(clk), .rst_n(rst_n));
@@ -117,10 +118,14 @@ module tb;
       .rxreq_flitv         (rxreq.flitv),
       .rxreq_flit          (rxreq.flit),
       .rxreq_lcrdv         (rxreq.lcrdv),
-      .rxrsp_flitpend      (rxrsp.flitpend),
-      .rxrsp_flitv         (rxrsp.flitv),
-      .rxrsp_flit          (rxrsp.flit),
-      .rxrsp_lcrdv         (rxrsp.lcrdv),
+      .rxrsp0_flitpend     (rxrsp.flitpend),
+      .rxrsp0_flitv        (rxrsp.flitv),
+      .rxrsp0_flit         (rxrsp.flit),
+      .rxrsp0_lcrdv        (rxrsp.lcrdv),
+      .rxrsp1_flitpend     (rxrsp1.flitpend),
+      .rxrsp1_flitv        (rxrsp1.flitv),
+      .rxrsp1_flit         (rxrsp1.flit),
+      .rxrsp1_lcrdv        (rxrsp1.lcrdv),
       .rxdat_flitpend      (rxdat.flitpend),
       .rxdat_flitv         (rxdat.flitv),
       .rxdat_flit          (rxdat.flit),
@@ -183,7 +188,7 @@ module tb;
     if (cfg.randomize() == 0) $fatal(1, "configuration did not randomize");
     cfg.apply_plusargs();
     cfg.print();
-    env = new(cfg, req_link, mem_link, rxreq, rxrsp, rxdat, txrsp, txdat, txsnp, mem_txreq,
+    env = new(cfg, req_link, mem_link, rxreq, rxrsp, rxrsp1, rxdat, txrsp, txdat, txsnp, mem_txreq,
               mem_txdat, mem_rxrsp, mem_rxdat, apb);
     map_sets();
     env.build_pools();
@@ -323,7 +328,7 @@ module tb;
   // Outputs stay low through reset, from the first reset cycle on
   reset_quiet_a : assert property (
     @(posedge clk) (rst_n === 1'b0 && $past(rst_n) === 1'b0) |->
-      !(rxreq.lcrdv || rxrsp.lcrdv || rxdat.lcrdv || mem_rxrsp.lcrdv || mem_rxdat.lcrdv ||
+      !(rxreq.lcrdv || rxrsp.lcrdv || rxrsp1.lcrdv || rxdat.lcrdv || mem_rxrsp.lcrdv || mem_rxdat.lcrdv ||
         req_link.rx_ack || req_link.tx_req || mem_link.rx_ack || mem_link.tx_req ||
         txrsp.flitv || txdat.flitv || txsnp.flitv || mem_txreq.flitv || mem_txdat.flitv ||
         txrsp.flitpend || txdat.flitpend || txsnp.flitpend || mem_txreq.flitpend ||

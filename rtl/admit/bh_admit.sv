@@ -437,5 +437,7 @@ module bh_admit
   assign err.err_type = err_type_q;
   assign err.addr     = err_addr_q;
   assign err.src_id   = err_src_q;
+  assign err.count     = ERR_EVENTS_W'(err.valid);
+  assign err.type_mask = err_type_bit(err.valid, err.err_type);
 
 endmodule

@@ -8,6 +8,7 @@ interface bh_cfg_if;
   // Controls
   logic               dmt_en;
   logic               dct_en;
+  logic               rxrsp1_en;
   logic [AGING_W-1:0] aging_threshold;
   logic               req_tx_deact;
   logic               mem_tx_deact;
@@ -22,6 +23,7 @@ interface bh_cfg_if;
   modport regs(
       output dmt_en,
       output dct_en,
+      output rxrsp1_en,
       output aging_threshold,
       output req_tx_deact,
       output mem_tx_deact,
@@ -35,6 +37,7 @@ interface bh_cfg_if;
   modport user(
       input dmt_en,
       input dct_en,
+      input rxrsp1_en,
       input aging_threshold,
       input req_tx_deact,
       input mem_tx_deact,

@@ -120,17 +120,33 @@ bind bh_link_req bh_link_chk #(
 bind bh_link_req bh_link_chk #(
     .FLIT_W(bh_pkg::RSP_FLIT_W),
     .IS_TX (1'b0)
-) u_chk_rxrsp (
+) u_chk_rxrsp0 (
     .clk          (clk),
     .rst_n        (rst_n),
     .linkactivereq(rx_linkactivereq),
     .linkactiveack(rx_linkactiveack),
-    .flitpend     (rxrsp_flitpend),
-    .flitv        (rxrsp_flitv),
-    .lcrdv        (rxrsp_lcrdv),
-    .stream_valid (rxrsp.valid),
-    .stream_ready (rxrsp.ready),
-    .stream_flit  (rxrsp.flit)
+    .flitpend     (rxrsp0_flitpend),
+    .flitv        (rxrsp0_flitv),
+    .lcrdv        (rxrsp0_lcrdv),
+    .stream_valid (rxrsp0.valid),
+    .stream_ready (rxrsp0.ready),
+    .stream_flit  (rxrsp0.flit)
+);
+
+bind bh_link_req bh_link_chk #(
+    .FLIT_W(bh_pkg::RSP_FLIT_W),
+    .IS_TX (1'b0)
+) u_chk_rxrsp1 (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .linkactivereq(rx_linkactivereq),
+    .linkactiveack(rx_linkactiveack),
+    .flitpend     (rxrsp1_flitpend),
+    .flitv        (rxrsp1_flitv),
+    .lcrdv        (rxrsp1_lcrdv),
+    .stream_valid (rxrsp1.valid),
+    .stream_ready (rxrsp1.ready),
+    .stream_flit  (rxrsp1.flit)
 );
 
 bind bh_link_req bh_link_chk #(

@@ -228,5 +228,7 @@ module bh_link_mem
   assign err.err_type = ERR_LINK_PROTOCOL;
   assign err.src_id   = err_src_q;
   assign err.addr     = '0;
+  assign err.count     = ERR_EVENTS_W'(err.valid);
+  assign err.type_mask = err_type_bit(err.valid, err.err_type);
 
 endmodule

@@ -28,11 +28,18 @@ module bh_link_req
     output logic                  rxreq_lcrdv,
 
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                  rxrsp_flitpend,
+    input  logic                  rxrsp0_flitpend,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                  rxrsp_flitv,
-    input  logic [RSP_FLIT_W-1:0] rxrsp_flit,
-    output logic                  rxrsp_lcrdv,
+    input  logic                  rxrsp0_flitv,
+    input  logic [RSP_FLIT_W-1:0] rxrsp0_flit,
+    output logic                  rxrsp0_lcrdv,
+
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                  rxrsp1_flitpend,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                  rxrsp1_flitv,
+    input  logic [RSP_FLIT_W-1:0] rxrsp1_flit,
+    output logic                  rxrsp1_lcrdv,
 
     // verilator lint_off UNUSEDSIGNAL
     input  logic                  rxdat_flitpend,
@@ -59,13 +66,15 @@ module bh_link_req
 
     // Control and status
     input  logic        rxreq_credit_en,
+    input  logic        rxrsp1_en,
     input  logic        tx_deact,
     output link_state_e tx_state,
     output link_state_e rx_state,
 
     // Unit streams
     bh_req_chan_if.src rxreq,
-    bh_rsp_chan_if.src rxrsp,
+    bh_rsp_chan_if.src rxrsp0,
+    bh_rsp_chan_if.src rxrsp1,
     bh_dat_chan_if.src rxdat,
     bh_rsp_chan_if.dst txrsp,
     bh_dat_chan_if.dst txdat,
@@ -82,7 +91,8 @@ module bh_link_req
   // Incoming flits are decoded only for opcode and source
   // verilator lint_off UNUSEDSIGNAL
   req_flit_t                  rxreq_in;
-  rsp_flit_t                  rxrsp_in;
+  rsp_flit_t                  rxrsp0_in;
+  rsp_flit_t                  rxrsp1_in;
   dat_flit_t                  rxdat_in;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -92,14 +102,17 @@ module bh_link_req
   logic                       tx_return_en;
 
   logic                       rxreq_home;
-  logic                       rxrsp_home;
+  logic                       rxrsp0_home;
+  logic                       rxrsp1_home;
   logic                       rxdat_home;
   logic                       rxreq_dropped;
-  logic                       rxrsp_dropped;
+  logic                       rxrsp0_dropped;
+  logic                       rxrsp1_dropped;
   logic                       rxdat_dropped;
 
   logic      [REQ_FLIT_W-1:0] rxreq_out;
-  logic      [RSP_FLIT_W-1:0] rxrsp_out;
+  logic      [RSP_FLIT_W-1:0] rxrsp0_out;
+  logic      [RSP_FLIT_W-1:0] rxrsp1_out;
   logic      [DAT_FLIT_W-1:0] rxdat_out;
 
   logic                       txrsp_excess;
@@ -111,7 +124,8 @@ module bh_link_req
   logic      [    ADDR_W-1:0] err_addr_q;
 
   assign rxreq_in  = req_flit_t'(rxreq_flit);
-  assign rxrsp_in  = rsp_flit_t'(rxrsp_flit);
+  assign rxrsp0_in = rsp_flit_t'(rxrsp0_flit);
+  assign rxrsp1_in = rsp_flit_t'(rxrsp1_flit);
   assign rxdat_in  = dat_flit_t'(rxdat_flit);
 
   // Driven from reset itself, so it is low in every reset cycle, the first included
@@ -125,7 +139,7 @@ module bh_link_req
       .rst_n        (rst_n),
       .linkactivereq(rx_linkactivereq),
       .linkactiveack(rx_linkactiveack),
-      .credits_home (rxreq_home && rxrsp_home && rxdat_home),
+      .credits_home (rxreq_home && rxrsp0_home && rxrsp1_home && rxdat_home),
       .grant_en     (rx_grant_en),
       .accept_en    (rx_accept_en),
       .state        (rx_state)
@@ -169,21 +183,41 @@ module bh_link_req
   bh_link_rx #(
       .FLIT_W(RSP_FLIT_W),
       .DEPTH (RXRSP_DEPTH)
-  ) u_rxrsp (
+  ) u_rxrsp0 (
       .clk         (clk),
       .rst_n       (rst_n),
       .grant_en    (rx_grant_en),
       .partner_req (rx_linkactivereq),
       .accept_en   (rx_accept_en),
-      .credits_home(rxrsp_home),
-      .dropped     (rxrsp_dropped),
-      .flitv       (rxrsp_flitv),
-      .flit        (rxrsp_flit),
-      .flit_is_lcrd(rxrsp_in.opcode == RSP_LCRD_RETURN),
-      .lcrdv       (rxrsp_lcrdv),
-      .out_valid   (rxrsp.valid),
-      .out_flit    (rxrsp_out),
-      .out_ready   (rxrsp.ready)
+      .credits_home(rxrsp0_home),
+      .dropped     (rxrsp0_dropped),
+      .flitv       (rxrsp0_flitv),
+      .flit        (rxrsp0_flit),
+      .flit_is_lcrd(rxrsp0_in.opcode == RSP_LCRD_RETURN),
+      .lcrdv       (rxrsp0_lcrdv),
+      .out_valid   (rxrsp0.valid),
+      .out_flit    (rxrsp0_out),
+      .out_ready   (rxrsp0.ready)
+  );
+
+  bh_link_rx #(
+      .FLIT_W(RSP_FLIT_W),
+      .DEPTH (RXRSP_DEPTH)
+  ) u_rxrsp1 (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .grant_en    (rx_grant_en && rxrsp1_en),
+      .partner_req (rx_linkactivereq),
+      .accept_en   (rx_accept_en),
+      .credits_home(rxrsp1_home),
+      .dropped     (rxrsp1_dropped),
+      .flitv       (rxrsp1_flitv),
+      .flit        (rxrsp1_flit),
+      .flit_is_lcrd(rxrsp1_in.opcode == RSP_LCRD_RETURN),
+      .lcrdv       (rxrsp1_lcrdv),
+      .out_valid   (rxrsp1.valid),
+      .out_flit    (rxrsp1_out),
+      .out_ready   (rxrsp1.ready)
   );
 
   bh_link_rx #(
@@ -207,7 +241,8 @@ module bh_link_req
   );
 
   assign rxreq.flit = req_flit_t'(rxreq_out);
-  assign rxrsp.flit = rsp_flit_t'(rxrsp_out);
+  assign rxrsp0.flit = rsp_flit_t'(rxrsp0_out);
+  assign rxrsp1.flit = rsp_flit_t'(rxrsp1_out);
   assign rxdat.flit = dat_flit_t'(rxdat_out);
 
   // ===========================================================================
@@ -273,7 +308,7 @@ module bh_link_req
     if (!rst_n) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= rxreq_dropped || rxrsp_dropped || rxdat_dropped
+      err_valid_q <= rxreq_dropped || rxrsp0_dropped || rxrsp1_dropped || rxdat_dropped
           || txrsp_excess || txdat_excess || txsnp_excess;
     end
   end
@@ -282,8 +317,10 @@ module bh_link_req
     err_addr_q <= rxreq_dropped ? rxreq_in.addr : '0;
     if (rxreq_dropped) begin
       err_src_q <= rxreq_in.src_id;
-    end else if (rxrsp_dropped) begin
-      err_src_q <= rxrsp_in.src_id;
+    end else if (rxrsp0_dropped) begin
+      err_src_q <= rxrsp0_in.src_id;
+    end else if (rxrsp1_dropped) begin
+      err_src_q <= rxrsp1_in.src_id;
     end else if (rxdat_dropped) begin
       err_src_q <= rxdat_in.src_id;
     end else begin
@@ -295,5 +332,7 @@ module bh_link_req
   assign err.err_type = ERR_LINK_PROTOCOL;
   assign err.src_id   = err_src_q;
   assign err.addr     = err_addr_q;
+  assign err.count     = ERR_EVENTS_W'(err.valid);
+  assign err.type_mask = err_type_bit(err.valid, err.err_type);
 
 endmodule

@@ -408,5 +408,7 @@ module bh_datapath
   assign err.err_type = write_err_valid ? write_err_type : ERR_UNKNOWN_DBID;
   assign err.addr     = '0;
   assign err.src_id   = write_err_valid ? write_err_src_id : held_src_id;
+  assign err.count     = ERR_EVENTS_W'(err.valid);
+  assign err.type_mask = err_type_bit(err.valid, err.err_type);
 
 endmodule

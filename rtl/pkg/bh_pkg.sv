@@ -338,6 +338,10 @@ package bh_pkg;
     ERR_LINK_PROTOCOL   = 4'd9
   } err_type_e;
 
+  // Events of one unit in one cycle, and their types as a bit set
+  localparam int ERR_TYPES    = 1 << ERR_TYPE_W;
+  localparam int ERR_EVENTS_W = 3;
+
   // ---------------------------------------------------------------------------
   // Register map (APB byte offsets)
   // ---------------------------------------------------------------------------
@@ -366,6 +370,7 @@ package bh_pkg;
   // CTRL bits
   localparam int CTRL_DMT_EN       = 0;
   localparam int CTRL_DCT_EN       = 1;
+  localparam int CTRL_RXRSP1_EN    = 2;
   localparam int CTRL_REQ_TX_DEACT = 4;
   localparam int CTRL_MEM_TX_DEACT = 5;
 
@@ -387,6 +392,11 @@ package bh_pkg;
   function automatic logic is_atomic(input logic [REQ_OPCODE_W-1:0] opcode);
     return (opcode[6:3] == 4'b0101) || (opcode[6:3] == 4'b0110)
         || (opcode == REQ_ATOMIC_SWAP) || (opcode == REQ_ATOMIC_COMPARE);
+  endfunction
+
+  // Type bit of a single error event, zero when there is none
+  function automatic logic [ERR_TYPES-1:0] err_type_bit(input logic valid, input err_type_e kind);
+    return valid ? ERR_TYPES'(1) << kind : '0;
   endfunction
 
   function automatic logic resp_pass_dirty(input logic [RESP_W-1:0] resp);

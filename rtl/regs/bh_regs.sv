@@ -41,9 +41,9 @@ module bh_regs
 );
 
   localparam int NUM_SOURCES = 6;
-  localparam int NUM_TYPES = 1 << ERR_TYPE_W;
+  localparam int NUM_TYPES = ERR_TYPES;
   localparam int COUNT_W = 16;
-  localparam int EVENTS_W = $clog2(NUM_SOURCES + 1);
+  localparam int EVENTS_W = $clog2(NUM_SOURCES * ((1 << ERR_EVENTS_W) - 1) + 1);
 
   // Types 1 to ERR_LINK_PROTOCOL exist, the rest never set IRQ_STATUS
   localparam logic [NUM_TYPES-1:0] TYPE_MASK =
@@ -59,6 +59,7 @@ module bh_regs
   // ===========================================================================
   logic                       dmt_en_q;
   logic                       dct_en_q;
+  logic                       rxrsp1_en_q;
   logic                       req_tx_deact_q;
   logic                       mem_tx_deact_q;
   logic      [   AGING_W-1:0] aging_q;
@@ -102,6 +103,7 @@ module bh_regs
       REG_CTRL: begin
         read_value[CTRL_DMT_EN]       = dmt_en_q;
         read_value[CTRL_DCT_EN]       = dct_en_q;
+        read_value[CTRL_RXRSP1_EN]    = rxrsp1_en_q;
         read_value[CTRL_REQ_TX_DEACT] = req_tx_deact_q;
         read_value[CTRL_MEM_TX_DEACT] = mem_tx_deact_q;
       end
@@ -158,6 +160,7 @@ module bh_regs
     if (!rst_n) begin
       dmt_en_q       <= 1'b1;
       dct_en_q       <= 1'b1;
+      rxrsp1_en_q    <= 1'b1;
       req_tx_deact_q <= 1'b0;
       mem_tx_deact_q <= 1'b0;
       aging_q        <= AGING_W'(AGING_RESET);
@@ -166,6 +169,7 @@ module bh_regs
       if (paddr == REG_CTRL) begin
         dmt_en_q       <= pwdata[CTRL_DMT_EN];
         dct_en_q       <= pwdata[CTRL_DCT_EN];
+        rxrsp1_en_q    <= pwdata[CTRL_RXRSP1_EN];
         req_tx_deact_q <= pwdata[CTRL_REQ_TX_DEACT];
         mem_tx_deact_q <= pwdata[CTRL_MEM_TX_DEACT];
       end
@@ -180,6 +184,7 @@ module bh_regs
 
   assign cfg.dmt_en          = dmt_en_q;
   assign cfg.dct_en          = dct_en_q;
+  assign cfg.rxrsp1_en       = rxrsp1_en_q;
   assign cfg.req_tx_deact    = req_tx_deact_q;
   assign cfg.mem_tx_deact    = mem_tx_deact_q;
   assign cfg.aging_threshold = aging_q;
@@ -191,6 +196,8 @@ module bh_regs
   err_type_e                   src_type  [NUM_SOURCES];
   logic      [     ADDR_W-1:0] src_addr  [NUM_SOURCES];
   logic      [   NODEID_W-1:0] src_id    [NUM_SOURCES];
+  logic      [ERR_EVENTS_W-1:0] src_count [NUM_SOURCES];
+  logic      [  NUM_TYPES-1:0] src_types [NUM_SOURCES];
 
   assign src_valid = {
     err_data.valid,
@@ -200,6 +207,20 @@ module bh_regs
     err_link_mem.valid,
     err_link_req.valid
   };
+
+  assign src_count[0] = err_link_req.count;
+  assign src_count[1] = err_link_mem.count;
+  assign src_count[2] = err_admit.count;
+  assign src_count[3] = err_tracker.count;
+  assign src_count[4] = err_snp.count;
+  assign src_count[5] = err_data.count;
+
+  assign src_types[0] = err_link_req.type_mask;
+  assign src_types[1] = err_link_mem.type_mask;
+  assign src_types[2] = err_admit.type_mask;
+  assign src_types[3] = err_tracker.type_mask;
+  assign src_types[4] = err_snp.type_mask;
+  assign src_types[5] = err_data.type_mask;
 
   assign src_type[0] = err_link_req.err_type;
   assign src_type[1] = err_link_mem.err_type;
@@ -238,9 +259,9 @@ module bh_regs
     pick_addr  = '0;
     pick_src   = '0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
+      events   = events + EVENTS_W'(src_count[source]);
+      type_set = type_set | src_types[source];
       if (src_valid[source]) begin
-        events                     = events + 1'b1;
-        type_set[src_type[source]] = 1'b1;
         if (!pick_found || src_type[source] < pick_type) begin
           pick_found = 1'b1;
           pick_type  = src_type[source];

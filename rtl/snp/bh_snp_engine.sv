@@ -14,7 +14,10 @@ module bh_snp_engine
     input logic              [NODEID_W-1:0] node_id,
           bh_snp_if.engine                  snp,
           bh_snp_chan_if.src                txsnp,
-          bh_rsp_chan_if.mon                rxrsp,
+          bh_rsp_chan_if.mon                rxrsp0,
+          // verilator lint_off UNUSEDSIGNAL
+          bh_rsp_chan_if.mon                rxrsp1,
+          // verilator lint_on UNUSEDSIGNAL
           bh_dat_chan_if.mon                rxdat,
           bh_err_if.src                     err
 );
@@ -191,8 +194,8 @@ module bh_snp_engine
   logic              rsp_mine;
   logic              dat_mine;
 
-  assign rsp_mine = rxrsp.valid && rxrsp.ready
-                 && (rxrsp.flit.opcode == RSP_SNP_RESP || rxrsp.flit.opcode == RSP_SNP_RESP_FWDED);
+  assign rsp_mine = rxrsp0.valid && rxrsp0.ready
+                 && (rxrsp0.flit.opcode == RSP_SNP_RESP || rxrsp0.flit.opcode == RSP_SNP_RESP_FWDED);
   assign dat_mine = rxdat.valid && rxdat.ready
                  && (rxdat.flit.opcode == DAT_SNP_RESP_DATA
                      || rxdat.flit.opcode == DAT_SNP_RESP_DATA_PTL
@@ -210,15 +213,15 @@ module bh_snp_engine
 
   always_ff @(posedge clk) begin
     if (rsp_mine) begin
-      rsp_idx_q <= rxrsp.flit.txn_id[IDX_W-1:0];
-      rsp_q.src_id <= rxrsp.flit.src_id;
-      rsp_q.fwded <= rxrsp.flit.opcode == RSP_SNP_RESP_FWDED;
+      rsp_idx_q <= rxrsp0.flit.txn_id[IDX_W-1:0];
+      rsp_q.src_id <= rxrsp0.flit.src_id;
+      rsp_q.fwded <= rxrsp0.flit.opcode == RSP_SNP_RESP_FWDED;
       rsp_q.data <= 1'b0;
       rsp_q.ptl <= 1'b0;
-      rsp_q.resp <= rxrsp.flit.resp;
-      rsp_q.fwd_state <= rxrsp.flit.fwd_state;
-      rsp_q.resp_err <= resp_err_e'(rxrsp.flit.resp_err);
-      rsp_high_q <= (rxrsp.flit.txn_id >> IDX_W) != '0;
+      rsp_q.resp <= rxrsp0.flit.resp;
+      rsp_q.fwd_state <= rxrsp0.flit.fwd_state;
+      rsp_q.resp_err <= resp_err_e'(rxrsp0.flit.resp_err);
+      rsp_high_q <= (rxrsp0.flit.txn_id >> IDX_W) != '0;
     end
     if (dat_mine) begin
       dat_idx_q <= rxdat.flit.txn_id[IDX_W-1:0];
@@ -546,5 +549,7 @@ module bh_snp_engine
   assign err.err_type = ERR_UNKNOWN_DBID;
   assign err.addr     = '0;
   assign err.src_id   = err_src_q;
+  assign err.count     = ERR_EVENTS_W'(err.valid);
+  assign err.type_mask = err_type_bit(err.valid, err.err_type);
 
 endmodule

@@ -35,10 +35,15 @@ module bh_hnf
     input  logic [REQ_FLIT_W-1:0]   rxreq_flit,
     output logic                    rxreq_lcrdv,
 
-    input  logic                    rxrsp_flitpend,
-    input  logic                    rxrsp_flitv,
-    input  logic [RSP_FLIT_W-1:0]   rxrsp_flit,
-    output logic                    rxrsp_lcrdv,
+    input  logic                    rxrsp0_flitpend,
+    input  logic                    rxrsp0_flitv,
+    input  logic [RSP_FLIT_W-1:0]   rxrsp0_flit,
+    output logic                    rxrsp0_lcrdv,
+
+    input  logic                    rxrsp1_flitpend,
+    input  logic                    rxrsp1_flitv,
+    input  logic [RSP_FLIT_W-1:0]   rxrsp1_flit,
+    output logic                    rxrsp1_lcrdv,
 
     input  logic                    rxdat_flitpend,
     input  logic                    rxdat_flitv,
@@ -111,7 +116,8 @@ module bh_hnf
   // Unit boundaries
   // ===========================================================================
   bh_req_chan_if rxreq ();
-  bh_rsp_chan_if rxrsp ();
+  bh_rsp_chan_if rxrsp0 ();
+  bh_rsp_chan_if rxrsp1 ();
   bh_dat_chan_if rxdat ();
   bh_rsp_chan_if txrsp ();
   bh_rsp_chan_if txrsp_admit ();
@@ -151,7 +157,8 @@ module bh_hnf
   bh_err_if err_data ();
 
   // Snoop responses, CompAck and write data always sink
-  assign rxrsp.ready = 1'b1;
+  assign rxrsp0.ready = 1'b1;
+  assign rxrsp1.ready = 1'b1;
   assign rxdat.ready = 1'b1;
 
   // ===========================================================================
@@ -170,10 +177,14 @@ module bh_hnf
       .rxreq_flitv     (rxreq_flitv),
       .rxreq_flit      (rxreq_flit),
       .rxreq_lcrdv     (rxreq_lcrdv),
-      .rxrsp_flitpend  (rxrsp_flitpend),
-      .rxrsp_flitv     (rxrsp_flitv),
-      .rxrsp_flit      (rxrsp_flit),
-      .rxrsp_lcrdv     (rxrsp_lcrdv),
+      .rxrsp0_flitpend (rxrsp0_flitpend),
+      .rxrsp0_flitv    (rxrsp0_flitv),
+      .rxrsp0_flit     (rxrsp0_flit),
+      .rxrsp0_lcrdv    (rxrsp0_lcrdv),
+      .rxrsp1_flitpend (rxrsp1_flitpend),
+      .rxrsp1_flitv    (rxrsp1_flitv),
+      .rxrsp1_flit     (rxrsp1_flit),
+      .rxrsp1_lcrdv    (rxrsp1_lcrdv),
       .rxdat_flitpend  (rxdat_flitpend),
       .rxdat_flitv     (rxdat_flitv),
       .rxdat_flit      (rxdat_flit),
@@ -191,11 +202,13 @@ module bh_hnf
       .txsnp_flit      (txsnp_flit),
       .txsnp_lcrdv     (txsnp_lcrdv),
       .rxreq_credit_en (sf.clear_done),
+      .rxrsp1_en       (cfg.rxrsp1_en),
       .tx_deact        (cfg.req_tx_deact),
       .tx_state        (cfg.req_tx_state),
       .rx_state        (cfg.req_rx_state),
       .rxreq           (rxreq.src),
-      .rxrsp           (rxrsp.src),
+      .rxrsp0          (rxrsp0.src),
+      .rxrsp1          (rxrsp1.src),
       .rxdat           (rxdat.src),
       .txrsp           (txrsp.dst),
       .txdat           (txdat.dst),
@@ -286,7 +299,8 @@ module bh_hnf
       .mem        (mem.tracker),
       .dat        (dat.tracker),
       .excl       (excl.tracker),
-      .rxrsp      (rxrsp.mon),
+      .rxrsp0     (rxrsp0.mon),
+      .rxrsp1     (rxrsp1.mon),
       .txrsp      (txrsp_tracker.src),
       .cfg        (cfg.user),
       .err        (err_tracker.src)
@@ -322,7 +336,8 @@ module bh_hnf
       .node_id(node_id),
       .snp    (snp.engine),
       .txsnp  (txsnp.src),
-      .rxrsp  (rxrsp.mon),
+      .rxrsp0 (rxrsp0.mon),
+      .rxrsp1 (rxrsp1.mon),
       .rxdat  (rxdat.mon),
       .err    (err_snp.src)
   );

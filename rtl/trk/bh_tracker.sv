@@ -23,7 +23,10 @@ module bh_tracker
           bh_mem_if.tracker                  mem,
           bh_dat_if.tracker                  dat,
           bh_excl_if.tracker                 excl,
-          bh_rsp_chan_if.mon                 rxrsp,
+          bh_rsp_chan_if.mon                 rxrsp0,
+          // verilator lint_off UNUSEDSIGNAL
+          bh_rsp_chan_if.mon                 rxrsp1,
+          // verilator lint_on UNUSEDSIGNAL
           bh_rsp_chan_if.src                 txrsp,
           bh_cfg_if.user                     cfg,
           bh_err_if.src                      err
@@ -654,13 +657,13 @@ module bh_tracker
     if (!rst_n) begin
       ack_seen <= 1'b0;
     end else begin
-      ack_seen <= rxrsp.valid && rxrsp.ready && (rxrsp.flit.opcode == RSP_COMP_ACK);
+      ack_seen <= rxrsp0.valid && rxrsp0.ready && (rxrsp0.flit.opcode == RSP_COMP_ACK);
     end
   end
 
   always_ff @(posedge clk) begin
-    ack_txn_id <= rxrsp.flit.txn_id;
-    ack_src_id <= rxrsp.flit.src_id;
+    ack_txn_id <= rxrsp0.flit.txn_id;
+    ack_src_id <= rxrsp0.flit.src_id;
   end
 
   assign ack_idx   = IDX_W'(ack_txn_id);
@@ -975,5 +978,8 @@ module bh_tracker
       end
     end
   end
+
+  assign err.count     = ERR_EVENTS_W'(err.valid);
+  assign err.type_mask = err_type_bit(err.valid, err.err_type);
 
 endmodule

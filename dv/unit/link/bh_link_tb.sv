@@ -79,6 +79,10 @@ module bh_link_tb;
 
   bh_req_chan_if rxreq ();
   bh_rsp_chan_if rxrsp ();
+  bh_rsp_chan_if rxrsp1 ();
+  logic rxrsp1_lcrdv;
+
+  assign rxrsp1.ready = 1'b1;
   bh_dat_chan_if rxdat ();
   bh_rsp_chan_if txrsp ();
   bh_dat_chan_if txdat ();
@@ -106,10 +110,14 @@ module bh_link_tb;
       .rxreq_flitv     (rxreq_flitv),
       .rxreq_flit      (rxreq_flit),
       .rxreq_lcrdv     (rxreq_lcrdv),
-      .rxrsp_flitpend  (rxrsp_flitpend),
-      .rxrsp_flitv     (rxrsp_flitv),
-      .rxrsp_flit      (rxrsp_flit),
-      .rxrsp_lcrdv     (rxrsp_lcrdv),
+      .rxrsp0_flitpend (rxrsp_flitpend),
+      .rxrsp0_flitv    (rxrsp_flitv),
+      .rxrsp0_flit     (rxrsp_flit),
+      .rxrsp0_lcrdv    (rxrsp_lcrdv),
+      .rxrsp1_flitpend (1'b0),
+      .rxrsp1_flitv    (1'b0),
+      .rxrsp1_flit     ('0),
+      .rxrsp1_lcrdv    (rxrsp1_lcrdv),
       .rxdat_flitpend  (rxdat_flitpend),
       .rxdat_flitv     (rxdat_flitv),
       .rxdat_flit      (rxdat_flit),
@@ -127,11 +135,13 @@ module bh_link_tb;
       .txsnp_flit      (txsnp_flit),
       .txsnp_lcrdv     (txsnp_lcrdv),
       .rxreq_credit_en (rxreq_credit_en),
+      .rxrsp1_en       (1'b0),
       .tx_deact        (tx_deact),
       .tx_state        (tx_state),
       .rx_state        (rx_state),
       .rxreq           (rxreq.src),
-      .rxrsp           (rxrsp.src),
+      .rxrsp0          (rxrsp.src),
+      .rxrsp1          (rxrsp1.src),
       .rxdat           (rxdat.src),
       .txrsp           (txrsp.dst),
       .txdat           (txdat.dst),

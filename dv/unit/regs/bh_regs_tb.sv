@@ -104,6 +104,8 @@ module bh_regs_tb
     assign err_source[source].err_type = drive_type[source];
     assign err_source[source].addr     = drive_addr[source];
     assign err_source[source].src_id   = drive_src[source];
+    assign err_source[source].count    = ERR_EVENTS_W'(drive_valid[source]);
+    assign err_source[source].type_mask = err_type_bit(drive_valid[source], drive_type[source]);
   end
 
   // Raise one event on a source in the next cycle
@@ -277,7 +279,7 @@ module bh_regs_tb
     check_reg(12'h008, CONFIG0_EXPECTED);
     check_reg(12'h00C, CONFIG1_EXPECTED);
     check_reg(12'h010, {17'b0, snf_node_id, 1'b0, node_id});
-    check_reg(12'h020, 32'h0000_0003);
+    check_reg(12'h020, 32'h0000_0007);
     check_reg(12'h024, 32'h0000_0100);
     check_reg(12'h028, 32'h0000_0000);
     check_reg(12'h030, 32'h0000_0000);
@@ -312,9 +314,9 @@ module bh_regs_tb
 
     check_reset_values();
 
-    // CTRL: only its four bits are kept
+    // CTRL: only its five bits are kept
     write_reg(12'h020, 32'hFFFF_FFFF);
-    check_reg(12'h020, 32'h0000_0033);
+    check_reg(12'h020, 32'h0000_0037);
     if (!cfg.dmt_en || !cfg.dct_en || !cfg.req_tx_deact || !cfg.mem_tx_deact) begin
       fail("CTRL outputs after writing ones");
     end

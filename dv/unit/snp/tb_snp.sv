@@ -24,6 +24,10 @@ module tb_snp;
   ) snp ();
   bh_snp_chan_if txsnp ();
   bh_rsp_chan_if rxrsp ();
+  bh_rsp_chan_if rxrsp1 ();
+  assign rxrsp1.valid = 1'b0;
+  assign rxrsp1.ready = 1'b1;
+  assign rxrsp1.flit  = '0;
   bh_dat_chan_if rxdat ();
   bh_err_if err ();
 
@@ -40,7 +44,8 @@ module tb_snp;
       .node_id(HOME_ID),
       .snp    (snp.engine),
       .txsnp  (txsnp.src),
-      .rxrsp  (rxrsp.mon),
+      .rxrsp0 (rxrsp.mon),
+      .rxrsp1 (rxrsp1.mon),
       .rxdat  (rxdat.mon),
       .err    (err.src)
   );

@@ -56,6 +56,10 @@ module tb_trk_env
   bh_dat_if #(.IDX_W(IDX_W)) dat ();
   bh_excl_if #(.NUM_RNF(NUM_RNF)) excl ();
   bh_rsp_chan_if rxrsp ();
+  bh_rsp_chan_if rxrsp1 ();
+  assign rxrsp1.valid = 1'b0;
+  assign rxrsp1.ready = 1'b1;
+  assign rxrsp1.flit  = '0;
   bh_rsp_chan_if txrsp ();
   bh_cfg_if cfg ();
   bh_err_if err ();
@@ -78,7 +82,8 @@ module tb_trk_env
       .mem        (mem.tracker),
       .dat        (dat.tracker),
       .excl       (excl.tracker),
-      .rxrsp      (rxrsp.mon),
+      .rxrsp0     (rxrsp.mon),
+      .rxrsp1     (rxrsp1.mon),
       .txrsp      (txrsp.src),
       .cfg        (cfg.user),
       .err        (err.src)
