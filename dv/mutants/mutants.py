@@ -4,6 +4,7 @@
 # =============================================================================
 """Usage:
   mutants.py draw --count N --seed S [--units u1,u2]   add N rows to mutants.tsv
+  mutants.py redraw --seed S                           replace rows whose line is gone
   mutants.py run [--units u1,u2] [--ids M01,M02]        run rows against their tests
 """
 import argparse
@@ -141,6 +142,49 @@ def shuffled(items, seed):
     return [items[int(index)] for index in order]
 
 
+def next_number(rows):
+    return max([int(row["id"][1:]) for row in rows] + [0]) + 1
+
+
+def line_present(row):
+    path = os.path.join(ROOT, row["file"])
+    if not os.path.exists(path):
+        return False
+    with open(path) as handle:
+        return any(text.rstrip("\n") == row["old"] for text in handle)
+
+
+def redraw(args):
+    # A row whose line is gone leaves the table, and a new row of the same
+    # unit and kind is drawn for it; rows that remain are never edited
+    rows = read_table()
+    kept = [row for row in rows if line_present(row)]
+    gone = [row for row in rows if not line_present(row)]
+    taken = {(row["file"], row["old"]) for row in rows}
+    next_id = next_number(rows)
+    added = []
+    for row in gone:
+        pool = [item for item in candidates(row["unit"])
+                if item[2] == row["kind"] and (item[0], item[3]) not in taken]
+        pool = shuffled(pool, args.seed + int(row["id"][1:]))
+        if not pool:
+            print("NO-CANDIDATE %s: unit %s has no %s line left" % (row["id"], row["unit"], row["kind"]))
+            return 1
+        path, number, kind, text = pool[0]
+        _, _, mutated = apply_operator(text)
+        test = "alu" if "atomic" in path else UNITS[row["unit"]][1]
+        new_row = {"id": "M%02d" % next_id, "unit": row["unit"], "kind": kind, "file": path,
+                   "line": str(number), "old": text, "new": mutated, "test": test}
+        print("GONE %s %s:%s, redrawn as %s %s:%d" % (row["id"], row["file"], row["line"],
+                                                     new_row["id"], path, number))
+        added.append(new_row)
+        taken.add((path, text))
+        next_id += 1
+    write_table(kept + added)
+    print("redraw: %d rows gone, %d drawn" % (len(gone), len(added)))
+    return 0
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
@@ -151,7 +195,7 @@ def draw(args):
     pool = shuffled(pool, args.seed)
     want = {"control": (args.count + 1) // 2, "data": args.count // 2}
     added = 0
-    next_id = len(rows) + 1
+    next_id = next_number(rows)
     for unit, path, number, kind, text in pool:
         if (path, text) in taken or want[kind] == 0:
             continue
@@ -198,7 +242,8 @@ def run(args):
         # later edits above it move it
         places = [number for number, text in enumerate(lines) if text.rstrip("\n") == row["old"]]
         if not places:
-            print("GONE %s %s:%s" % (row["id"], row["file"], row["line"]))
+            print("GONE %s %s:%s (run mutants.py redraw and commit the table)" %
+                  (row["id"], row["file"], row["line"]))
             broken += 1
             continue
         index = min(places, key=lambda number: abs(number + 1 - int(row["line"])))
@@ -230,7 +275,8 @@ def run(args):
     if not rows:
         print("mutants: the selection holds no row")
         return 1
-    return 1 if survived else 0
+    # A row that cannot run is no pass: the table must be redrawn first
+    return 1 if survived or broken else 0
 
 
 def main():
@@ -240,6 +286,8 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--units", default=",".join(UNITS))
+    redraw_parser = sub.add_parser("redraw")
+    redraw_parser.add_argument("--seed", type=int, required=True)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
@@ -247,6 +295,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "redraw":
+        return redraw(args)
     return run(args)
 
 
