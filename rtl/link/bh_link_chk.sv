@@ -89,10 +89,17 @@ module bh_link_chk
 
     a_flitv_ack :
     assert property (@(posedge clk) disable iff (!rst_n) flitv |-> linkactiveack);
+
+    a_reset_quiet :
+    assert property (@(posedge clk) !rst_n |=> !flitv && !flitpend && !linkactivereq);
   end else begin : g_rx
+    // A credit may be seen in the partner's first DEACTIVATE cycle, never later
     a_lcrdv_run :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lcrdv |-> linkactivereq && linkactiveack);
+        lcrdv |-> linkactiveack && $past(linkactivereq) && $past(linkactiveack));
+
+    a_reset_quiet :
+    assert property (@(posedge clk) !rst_n |=> !lcrdv && !linkactiveack);
   end
 
   // verilog_format: on

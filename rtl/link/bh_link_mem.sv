@@ -72,6 +72,8 @@ module bh_link_mem
   logic                       rx_accept_en;
   logic                       tx_take_en;
   logic                       tx_return_en;
+  logic                       tx_pend_en;
+  logic                       txsactive_q;
 
   logic                       rxrsp_home;
   logic                       rxdat_home;
@@ -90,8 +92,15 @@ module bh_link_mem
   assign rxrsp_in  = rsp_flit_t'(rxrsp_flit);
   assign rxdat_in  = dat_flit_t'(rxdat_flit);
 
-  // Driven from reset itself, so it is low in every reset cycle, the first included
-  assign txsactive = rst_n;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      txsactive_q <= 1'b0;
+    end else begin
+      txsactive_q <= 1'b1;
+    end
+  end
+
+  assign txsactive = txsactive_q;
 
   // ===========================================================================
   // LINKACTIVE
@@ -115,6 +124,7 @@ module bh_link_mem
       .linkactiveack(tx_linkactiveack),
       .take_en      (tx_take_en),
       .return_en    (tx_return_en),
+      .pend_en      (tx_pend_en),
       .state        (tx_state)
   );
 
@@ -128,6 +138,7 @@ module bh_link_mem
       .rst_n        (rst_n),
       .take_en      (tx_take_en),
       .return_en    (tx_return_en),
+      .pend_en      (tx_pend_en),
       .in_valid     (txreq.valid),
       .in_flit      (txreq.flit),
       .in_ready     (txreq.ready),
@@ -145,6 +156,7 @@ module bh_link_mem
       .rst_n        (rst_n),
       .take_en      (tx_take_en),
       .return_en    (tx_return_en),
+      .pend_en      (tx_pend_en),
       .in_valid     (txdat.valid),
       .in_flit      (txdat.flit),
       .in_ready     (txdat.ready),
@@ -165,7 +177,6 @@ module bh_link_mem
       .clk         (clk),
       .rst_n       (rst_n),
       .grant_en    (rx_grant_en),
-      .partner_req (rx_linkactivereq),
       .accept_en   (rx_accept_en),
       .credits_home(rxrsp_home),
       .dropped     (rxrsp_dropped),
@@ -185,7 +196,6 @@ module bh_link_mem
       .clk         (clk),
       .rst_n       (rst_n),
       .grant_en    (rx_grant_en),
-      .partner_req (rx_linkactivereq),
       .accept_en   (rx_accept_en),
       .credits_home(rxdat_home),
       .dropped     (rxdat_dropped),
@@ -204,13 +214,22 @@ module bh_link_mem
   // ===========================================================================
   // Protocol errors
   // ===========================================================================
-  // One error is reported per cycle. Dropped flits come first in RSP, DAT
-  // order, then a credit beyond 15, which has no source.
+  // Every dropped flit and every excess credit is one event. The source logged
+  // is that of the first dropped flit in RSP, DAT order, and zero for credits
+  // alone.
+  logic [ERR_EVENTS_W-1:0] err_count_d;
+  logic [ERR_EVENTS_W-1:0] err_count_q;
+
+  assign err_count_d = ERR_EVENTS_W'(rxrsp_dropped) + ERR_EVENTS_W'(rxdat_dropped)
+                     + ERR_EVENTS_W'(txreq_excess) + ERR_EVENTS_W'(txdat_excess);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
+      err_count_q <= '0;
     end else begin
-      err_valid_q <= rxrsp_dropped || rxdat_dropped || txreq_excess || txdat_excess;
+      err_valid_q <= err_count_d != '0;
+      err_count_q <= err_count_d;
     end
   end
 
@@ -224,11 +243,11 @@ module bh_link_mem
     end
   end
 
-  assign err.valid    = err_valid_q;
-  assign err.err_type = ERR_LINK_PROTOCOL;
-  assign err.src_id   = err_src_q;
-  assign err.addr     = '0;
-  assign err.count     = ERR_EVENTS_W'(err.valid);
-  assign err.type_mask = err_type_bit(err.valid, err.err_type);
+  assign err.valid     = err_valid_q;
+  assign err.count     = err_count_q;
+  assign err.err_type  = ERR_LINK_PROTOCOL;
+  assign err.type_mask = err_type_bit(err_valid_q, ERR_LINK_PROTOCOL);
+  assign err.src_id    = err_src_q;
+  assign err.addr      = '0;
 
 endmodule

@@ -100,6 +100,9 @@ module bh_link_req
   logic                       rx_accept_en;
   logic                       tx_take_en;
   logic                       tx_return_en;
+  logic                       tx_pend_en;
+  logic                       txsactive_q;
+  logic                       rxrsp1_on_q;
 
   logic                       rxreq_home;
   logic                       rxrsp0_home;
@@ -128,8 +131,15 @@ module bh_link_req
   assign rxrsp1_in = rsp_flit_t'(rxrsp1_flit);
   assign rxdat_in  = dat_flit_t'(rxdat_flit);
 
-  // Driven from reset itself, so it is low in every reset cycle, the first included
-  assign txsactive = rst_n;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      txsactive_q <= 1'b0;
+    end else begin
+      txsactive_q <= 1'b1;
+    end
+  end
+
+  assign txsactive = txsactive_q;
 
   // ===========================================================================
   // LINKACTIVE
@@ -153,12 +163,23 @@ module bh_link_req
       .linkactiveack(tx_linkactiveack),
       .take_en      (tx_take_en),
       .return_en    (tx_return_en),
+      .pend_en      (tx_pend_en),
       .state        (tx_state)
   );
 
   // ===========================================================================
   // RX channels
   // ===========================================================================
+  // RXRSP1_EN is taken only while the RX link is in STOP, where no RX credit
+  // is out, so a channel never turns off with credits held on it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rxrsp1_on_q <= 1'b1;
+    end else if (rx_state == LINK_STOP) begin
+      rxrsp1_on_q <= rxrsp1_en;
+    end
+  end
+
   // REQ credits wait for the filter clear
   bh_link_rx #(
       .FLIT_W(REQ_FLIT_W),
@@ -167,7 +188,6 @@ module bh_link_req
       .clk         (clk),
       .rst_n       (rst_n),
       .grant_en    (rx_grant_en && rxreq_credit_en),
-      .partner_req (rx_linkactivereq),
       .accept_en   (rx_accept_en),
       .credits_home(rxreq_home),
       .dropped     (rxreq_dropped),
@@ -187,7 +207,6 @@ module bh_link_req
       .clk         (clk),
       .rst_n       (rst_n),
       .grant_en    (rx_grant_en),
-      .partner_req (rx_linkactivereq),
       .accept_en   (rx_accept_en),
       .credits_home(rxrsp0_home),
       .dropped     (rxrsp0_dropped),
@@ -206,8 +225,7 @@ module bh_link_req
   ) u_rxrsp1 (
       .clk         (clk),
       .rst_n       (rst_n),
-      .grant_en    (rx_grant_en && rxrsp1_en),
-      .partner_req (rx_linkactivereq),
+      .grant_en    (rx_grant_en && rxrsp1_on_q),
       .accept_en   (rx_accept_en),
       .credits_home(rxrsp1_home),
       .dropped     (rxrsp1_dropped),
@@ -227,7 +245,6 @@ module bh_link_req
       .clk         (clk),
       .rst_n       (rst_n),
       .grant_en    (rx_grant_en),
-      .partner_req (rx_linkactivereq),
       .accept_en   (rx_accept_en),
       .credits_home(rxdat_home),
       .dropped     (rxdat_dropped),
@@ -255,6 +272,7 @@ module bh_link_req
       .rst_n        (rst_n),
       .take_en      (tx_take_en),
       .return_en    (tx_return_en),
+      .pend_en      (tx_pend_en),
       .in_valid     (txrsp.valid),
       .in_flit      (txrsp.flit),
       .in_ready     (txrsp.ready),
@@ -272,6 +290,7 @@ module bh_link_req
       .rst_n        (rst_n),
       .take_en      (tx_take_en),
       .return_en    (tx_return_en),
+      .pend_en      (tx_pend_en),
       .in_valid     (txdat.valid),
       .in_flit      (txdat.flit),
       .in_ready     (txdat.ready),
@@ -289,6 +308,7 @@ module bh_link_req
       .rst_n        (rst_n),
       .take_en      (tx_take_en),
       .return_en    (tx_return_en),
+      .pend_en      (tx_pend_en),
       .in_valid     (txsnp.valid),
       .in_flit      (txsnp.flit),
       .in_ready     (txsnp.ready),
@@ -302,14 +322,24 @@ module bh_link_req
   // ===========================================================================
   // Protocol errors
   // ===========================================================================
-  // One error is reported per cycle. Dropped flits come first in REQ, RSP, DAT
-  // order, then a credit beyond 15, which has no source.
+  // Every dropped flit and every excess credit is one event. The source and
+  // address logged are those of the first dropped flit in REQ, RSP0, RSP1,
+  // DAT order, and zero for credits alone.
+  logic [ERR_EVENTS_W-1:0] err_count_d;
+  logic [ERR_EVENTS_W-1:0] err_count_q;
+
+  assign err_count_d = ERR_EVENTS_W'(rxreq_dropped) + ERR_EVENTS_W'(rxrsp0_dropped)
+                     + ERR_EVENTS_W'(rxrsp1_dropped) + ERR_EVENTS_W'(rxdat_dropped)
+                     + ERR_EVENTS_W'(txrsp_excess) + ERR_EVENTS_W'(txdat_excess)
+                     + ERR_EVENTS_W'(txsnp_excess);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
+      err_count_q <= '0;
     end else begin
-      err_valid_q <= rxreq_dropped || rxrsp0_dropped || rxrsp1_dropped || rxdat_dropped
-          || txrsp_excess || txdat_excess || txsnp_excess;
+      err_valid_q <= err_count_d != '0;
+      err_count_q <= err_count_d;
     end
   end
 
@@ -328,11 +358,11 @@ module bh_link_req
     end
   end
 
-  assign err.valid    = err_valid_q;
-  assign err.err_type = ERR_LINK_PROTOCOL;
-  assign err.src_id   = err_src_q;
-  assign err.addr     = err_addr_q;
-  assign err.count     = ERR_EVENTS_W'(err.valid);
-  assign err.type_mask = err_type_bit(err.valid, err.err_type);
+  assign err.valid     = err_valid_q;
+  assign err.count     = err_count_q;
+  assign err.err_type  = ERR_LINK_PROTOCOL;
+  assign err.type_mask = err_type_bit(err_valid_q, ERR_LINK_PROTOCOL);
+  assign err.src_id    = err_src_q;
+  assign err.addr      = err_addr_q;
 
 endmodule

@@ -13,7 +13,6 @@ module bh_link_rx
 
     // Link control
     input  logic              grant_en,
-    input  logic              partner_req,
     input  logic              accept_en,
     output logic              credits_home,
     output logic              dropped,
@@ -41,7 +40,6 @@ module bh_link_rx
 
   logic [ LCRD_W-1:0] outstanding;
   logic               lcrdv_q;
-  logic               credit_lost;
   logic [COUNT_W-1:0] reserved_next;
   logic               grant;
 
@@ -90,22 +88,20 @@ module bh_link_rx
                        - COUNT_W'(lcrd_returned) - COUNT_W'(pop);
   assign grant = grant_en && (reserved_next < COUNT_W'(DEPTH));
 
-  // A credit decided in the last cycle of RUN is withdrawn when the partner
-  // drops its request in the cycle it would be pulsed, so that no LCRDV is
-  // seen in DEACTIVATE. This is the one path from an input pin to LCRDV.
-  assign credit_lost = lcrdv_q && !partner_req;
-
+  // LCRDV comes straight from its flop. A credit decided in the last cycle of
+  // RUN is therefore seen in the partner's first DEACTIVATE cycle, and the
+  // partner counts it and returns it with the others.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
       lcrdv_q     <= 1'b0;
     end else begin
-      outstanding <= outstanding + LCRD_W'(grant) - LCRD_W'(take) - LCRD_W'(credit_lost);
+      outstanding <= outstanding + LCRD_W'(grant) - LCRD_W'(take);
       lcrdv_q     <= grant;
     end
   end
 
-  assign lcrdv        = lcrdv_q && partner_req && rst_n;
+  assign lcrdv        = lcrdv_q;
   assign credits_home = (outstanding == '0);
 
   // ---------------------------------------------------------------------------

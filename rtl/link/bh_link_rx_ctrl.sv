@@ -17,6 +17,7 @@ module bh_link_rx_ctrl
 
   link_state_e state_q;
   link_state_e state_d;
+  logic        ack_q;
 
   always_comb begin
     state_d = state_q;
@@ -46,15 +47,18 @@ module bh_link_rx_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= LINK_STOP;
+      ack_q   <= 1'b0;
     end else begin
       state_q <= state_d;
+      ack_q   <= (state_d == LINK_RUN) || (state_d == LINK_DEACTIVATE);
     end
   end
 
-  // Credits stop in the cycle the partner drops its request
+  // No credit is decided in a cycle that sees the partner's request low, so
+  // LCRDV is quiet from the cycle after.
   assign grant_en      = (state_q == LINK_RUN) && linkactivereq;
-  assign accept_en     = (state_q == LINK_RUN) || (state_q == LINK_DEACTIVATE);
-  assign linkactiveack = rst_n && accept_en;
+  assign accept_en     = ack_q;
+  assign linkactiveack = ack_q;
   assign state         = state_q;
 
 endmodule

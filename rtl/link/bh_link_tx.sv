@@ -13,6 +13,7 @@ module bh_link_tx
     // Link control
     input  logic              take_en,
     input  logic              return_en,
+    input  logic              pend_en,
 
     // Stream from the unit
     input  logic              in_valid,
@@ -31,11 +32,13 @@ module bh_link_tx
   localparam logic [FLIT_W-1:0] LCRD_RETURN_FLIT = '0;
 
   logic [LCRD_W-1:0] credits;
+  logic [LCRD_W-1:0] credits_d;
   logic              credit_in;
   logic              has_credit;
   logic              send_flit;
   logic              send_lcrd;
   logic              flitv_q;
+  logic              flitpend_q;
   logic [FLIT_W-1:0] flit_q;
 
   assign has_credit    = (credits != '0);
@@ -51,22 +54,28 @@ module bh_link_tx
   assign excess_credit = lcrdv && (credits == LCRD_W'(MAX_LCRD));
   assign credit_in     = lcrdv && !excess_credit;
 
+  assign credits_d     = credits + LCRD_W'(credit_in) - LCRD_W'(send_flit || send_lcrd);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits <= '0;
     end else begin
-      credits <= credits + LCRD_W'(credit_in) - LCRD_W'(send_flit || send_lcrd);
+      credits <= credits_d;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Output register
   // ---------------------------------------------------------------------------
+  // FLITPEND is registered, so it cannot wait for the unit's valid. It is
+  // high in every cycle that starts with a credit in a state that can send.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flitv_q <= 1'b0;
+      flitv_q    <= 1'b0;
+      flitpend_q <= 1'b0;
     end else begin
-      flitv_q <= send_flit || send_lcrd;
+      flitv_q    <= send_flit || send_lcrd;
+      flitpend_q <= pend_en && (credits_d != '0);
     end
   end
 
@@ -78,9 +87,8 @@ module bh_link_tx
     end
   end
 
-  // FLITPEND covers every cycle that can load the output register
-  assign flitpend = rst_n && ((take_en && in_valid) || send_lcrd);
-  assign flitv    = flitv_q && rst_n;
+  assign flitpend = flitpend_q;
+  assign flitv    = flitv_q;
   assign flit     = flit_q;
 
 endmodule

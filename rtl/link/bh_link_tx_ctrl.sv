@@ -12,11 +12,13 @@ module bh_link_tx_ctrl
     input  logic        linkactiveack,
     output logic        take_en,
     output logic        return_en,
+    output logic        pend_en,
     output link_state_e state
 );
 
   link_state_e state_q;
   link_state_e state_d;
+  logic        req_q;
 
   always_comb begin
     state_d = state_q;
@@ -48,8 +50,10 @@ module bh_link_tx_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= LINK_STOP;
+      req_q   <= 1'b0;
     end else begin
       state_q <= state_d;
+      req_q   <= (state_d == LINK_ACTIVATE) || (state_d == LINK_RUN);
     end
   end
 
@@ -57,7 +61,10 @@ module bh_link_tx_ctrl
   // flit leaves while LINKACTIVEREQ is still high.
   assign take_en       = (state_q == LINK_RUN) && !tx_deact;
   assign return_en     = (state_q == LINK_DEACTIVATE);
-  assign linkactivereq = rst_n && ((state_q == LINK_ACTIVATE) || (state_q == LINK_RUN));
+  assign linkactivereq = req_q;
+
+  // The channels may send in the next cycle
+  assign pend_en       = (state_d == LINK_RUN) || (state_d == LINK_DEACTIVATE);
   assign state         = state_q;
 
 endmodule

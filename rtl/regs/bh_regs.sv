@@ -138,15 +138,15 @@ module bh_regs
       slverr_q <= 1'b0;
     end else begin
       access_q <= capture;
+      slverr_q <= capture && !mapped;
       if (capture) begin
-        rdata_q  <= mapped ? read_value : '0;
-        slverr_q <= !mapped;
+        rdata_q <= mapped ? read_value : '0;
       end
     end
   end
 
-  assign pready  = access_q && rst_n;
-  assign pslverr = access_q && slverr_q && rst_n;
+  assign pready  = access_q;
+  assign pslverr = slverr_q;
   assign prdata  = rdata_q;
 
   // ===========================================================================
@@ -330,6 +330,6 @@ module bh_regs
     end
   end
 
-  assign irq = irq_q && rst_n;
+  assign irq = irq_q;
 
 endmodule

@@ -45,6 +45,8 @@ module bh_link_tb;
   logic [REQ_FLIT_W-1:0] rxreq_flit;
   logic rxrsp_flitpend, rxrsp_flitv, rxrsp_lcrdv;
   logic [RSP_FLIT_W-1:0] rxrsp_flit;
+  logic rxrsp1_flitpend, rxrsp1_flitv, rxrsp1_lcrdv;
+  logic [RSP_FLIT_W-1:0] rxrsp1_flit;
   logic rxdat_flitpend, rxdat_flitv, rxdat_lcrdv;
   logic [DAT_FLIT_W-1:0] rxdat_flit;
   logic txrsp_flitpend, txrsp_flitv, txrsp_lcrdv;
@@ -73,6 +75,7 @@ module bh_link_tb;
   assign rxreq_flit  = direct_flitv ? direct_flit : src_rxreq_flit;
 
   logic rxreq_credit_en;
+  logic rxrsp1_en;
   logic tx_deact;
   logic mem_tx_deact;
   link_state_e tx_state, rx_state, mem_tx_state, mem_rx_state;
@@ -80,9 +83,6 @@ module bh_link_tb;
   bh_req_chan_if rxreq ();
   bh_rsp_chan_if rxrsp ();
   bh_rsp_chan_if rxrsp1 ();
-  logic rxrsp1_lcrdv;
-
-  assign rxrsp1.ready = 1'b1;
   bh_dat_chan_if rxdat ();
   bh_rsp_chan_if txrsp ();
   bh_dat_chan_if txdat ();
@@ -95,48 +95,94 @@ module bh_link_tb;
   bh_err_if err_mem ();
 
   // ===========================================================================
+  // Input glitches
+  // ===========================================================================
+  // While glitch is high, in the middle of a cycle, every input of the design
+  // is inverted. Outputs that come straight from flops must not move.
+  logic glitch = 1'b0;
+
+  logic rxreq_ready_tb, rxrsp_ready_tb, rxrsp1_ready_tb, rxdat_ready_tb;
+  logic mem_rxrsp_ready_tb, mem_rxdat_ready_tb;
+  logic txrsp_valid_tb, txdat_valid_tb, txsnp_valid_tb, mem_txreq_valid_tb, mem_txdat_valid_tb;
+  logic [RSP_FLIT_W-1:0] txrsp_flit_tb;
+  logic [DAT_FLIT_W-1:0] txdat_flit_tb;
+  logic [SNP_FLIT_W-1:0] txsnp_flit_tb;
+  logic [REQ_FLIT_W-1:0] mem_txreq_flit_tb;
+  logic [DAT_FLIT_W-1:0] mem_txdat_flit_tb;
+
+  assign rxreq.ready      = rxreq_ready_tb ^ glitch;
+  assign rxrsp.ready      = rxrsp_ready_tb ^ glitch;
+  assign rxrsp1.ready     = rxrsp1_ready_tb ^ glitch;
+  assign rxdat.ready      = rxdat_ready_tb ^ glitch;
+  assign mem_rxrsp.ready  = mem_rxrsp_ready_tb ^ glitch;
+  assign mem_rxdat.ready  = mem_rxdat_ready_tb ^ glitch;
+  assign txrsp.valid      = txrsp_valid_tb ^ glitch;
+  assign txrsp.flit       = txrsp_flit_tb ^ {RSP_FLIT_W{glitch}};
+  assign txdat.valid      = txdat_valid_tb ^ glitch;
+  assign txdat.flit       = txdat_flit_tb ^ {DAT_FLIT_W{glitch}};
+  assign txsnp.valid      = txsnp_valid_tb ^ glitch;
+  assign txsnp.flit       = txsnp_flit_tb ^ {SNP_FLIT_W{glitch}};
+  assign mem_txreq.valid  = mem_txreq_valid_tb ^ glitch;
+  assign mem_txreq.flit   = mem_txreq_flit_tb ^ {REQ_FLIT_W{glitch}};
+  assign mem_txdat.valid  = mem_txdat_valid_tb ^ glitch;
+  assign mem_txdat.flit   = mem_txdat_flit_tb ^ {DAT_FLIT_W{glitch}};
+
+  // Every pin driven by the design
+  logic [1023:0] pins_out;
+
+  assign pins_out = {
+    rx_ack, tx_req, txsactive, mem_rx_ack, mem_tx_req, mem_txsactive,
+    rxreq_lcrdv, rxrsp_lcrdv, rxrsp1_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv,
+    txrsp_flitpend, txrsp_flitv, txrsp_flit,
+    txdat_flitpend, txdat_flitv, txdat_flit,
+    txsnp_flitpend, txsnp_flitv, txsnp_flit,
+    mem_txreq_flitpend, mem_txreq_flitv, mem_txreq_flit,
+    mem_txdat_flitpend, mem_txdat_flitv, mem_txdat_flit
+  };
+
+  // ===========================================================================
   // Design under test
   // ===========================================================================
   bh_link_req u_link_req (
       .clk             (clk),
-      .rst_n           (rst_n),
-      .rx_linkactivereq(rx_req),
+      .rst_n           (rst_n ^ glitch),
+      .rx_linkactivereq(rx_req ^ glitch),
       .rx_linkactiveack(rx_ack),
       .tx_linkactivereq(tx_req),
-      .tx_linkactiveack(tx_ack),
+      .tx_linkactiveack(tx_ack ^ glitch),
       .txsactive       (txsactive),
-      .rxsactive       (1'b1),
-      .rxreq_flitpend  (rxreq_flitpend),
-      .rxreq_flitv     (rxreq_flitv),
-      .rxreq_flit      (rxreq_flit),
+      .rxsactive       (!glitch),
+      .rxreq_flitpend  (rxreq_flitpend ^ glitch),
+      .rxreq_flitv     (rxreq_flitv ^ glitch),
+      .rxreq_flit      (rxreq_flit ^ {REQ_FLIT_W{glitch}}),
       .rxreq_lcrdv     (rxreq_lcrdv),
-      .rxrsp0_flitpend (rxrsp_flitpend),
-      .rxrsp0_flitv    (rxrsp_flitv),
-      .rxrsp0_flit     (rxrsp_flit),
+      .rxrsp0_flitpend (rxrsp_flitpend ^ glitch),
+      .rxrsp0_flitv    (rxrsp_flitv ^ glitch),
+      .rxrsp0_flit     (rxrsp_flit ^ {RSP_FLIT_W{glitch}}),
       .rxrsp0_lcrdv    (rxrsp_lcrdv),
-      .rxrsp1_flitpend (1'b0),
-      .rxrsp1_flitv    (1'b0),
-      .rxrsp1_flit     ('0),
+      .rxrsp1_flitpend (rxrsp1_flitpend ^ glitch),
+      .rxrsp1_flitv    (rxrsp1_flitv ^ glitch),
+      .rxrsp1_flit     (rxrsp1_flit ^ {RSP_FLIT_W{glitch}}),
       .rxrsp1_lcrdv    (rxrsp1_lcrdv),
-      .rxdat_flitpend  (rxdat_flitpend),
-      .rxdat_flitv     (rxdat_flitv),
-      .rxdat_flit      (rxdat_flit),
+      .rxdat_flitpend  (rxdat_flitpend ^ glitch),
+      .rxdat_flitv     (rxdat_flitv ^ glitch),
+      .rxdat_flit      (rxdat_flit ^ {DAT_FLIT_W{glitch}}),
       .rxdat_lcrdv     (rxdat_lcrdv),
       .txrsp_flitpend  (txrsp_flitpend),
       .txrsp_flitv     (txrsp_flitv),
       .txrsp_flit      (txrsp_flit),
-      .txrsp_lcrdv     (txrsp_lcrdv),
+      .txrsp_lcrdv     (txrsp_lcrdv ^ glitch),
       .txdat_flitpend  (txdat_flitpend),
       .txdat_flitv     (txdat_flitv),
       .txdat_flit      (txdat_flit),
-      .txdat_lcrdv     (txdat_lcrdv),
+      .txdat_lcrdv     (txdat_lcrdv ^ glitch),
       .txsnp_flitpend  (txsnp_flitpend),
       .txsnp_flitv     (txsnp_flitv),
       .txsnp_flit      (txsnp_flit),
-      .txsnp_lcrdv     (txsnp_lcrdv),
-      .rxreq_credit_en (rxreq_credit_en),
-      .rxrsp1_en       (1'b0),
-      .tx_deact        (tx_deact),
+      .txsnp_lcrdv     (txsnp_lcrdv ^ glitch),
+      .rxreq_credit_en (rxreq_credit_en ^ glitch),
+      .rxrsp1_en       (rxrsp1_en ^ glitch),
+      .tx_deact        (tx_deact ^ glitch),
       .tx_state        (tx_state),
       .rx_state        (rx_state),
       .rxreq           (rxreq.src),
@@ -151,30 +197,30 @@ module bh_link_tb;
 
   bh_link_mem u_link_mem (
       .clk             (clk),
-      .rst_n           (rst_n),
-      .rx_linkactivereq(mem_rx_req),
+      .rst_n           (rst_n ^ glitch),
+      .rx_linkactivereq(mem_rx_req ^ glitch),
       .rx_linkactiveack(mem_rx_ack),
       .tx_linkactivereq(mem_tx_req),
-      .tx_linkactiveack(mem_tx_ack),
+      .tx_linkactiveack(mem_tx_ack ^ glitch),
       .txsactive       (mem_txsactive),
-      .rxsactive       (1'b1),
+      .rxsactive       (!glitch),
       .txreq_flitpend  (mem_txreq_flitpend),
       .txreq_flitv     (mem_txreq_flitv),
       .txreq_flit      (mem_txreq_flit),
-      .txreq_lcrdv     (mem_txreq_lcrdv),
+      .txreq_lcrdv     (mem_txreq_lcrdv ^ glitch),
       .txdat_flitpend  (mem_txdat_flitpend),
       .txdat_flitv     (mem_txdat_flitv),
       .txdat_flit      (mem_txdat_flit),
-      .txdat_lcrdv     (mem_txdat_lcrdv),
-      .rxrsp_flitpend  (mem_rxrsp_flitpend),
-      .rxrsp_flitv     (mem_rxrsp_flitv),
-      .rxrsp_flit      (mem_rxrsp_flit),
+      .txdat_lcrdv     (mem_txdat_lcrdv ^ glitch),
+      .rxrsp_flitpend  (mem_rxrsp_flitpend ^ glitch),
+      .rxrsp_flitv     (mem_rxrsp_flitv ^ glitch),
+      .rxrsp_flit      (mem_rxrsp_flit ^ {RSP_FLIT_W{glitch}}),
       .rxrsp_lcrdv     (mem_rxrsp_lcrdv),
-      .rxdat_flitpend  (mem_rxdat_flitpend),
-      .rxdat_flitv     (mem_rxdat_flitv),
-      .rxdat_flit      (mem_rxdat_flit),
+      .rxdat_flitpend  (mem_rxdat_flitpend ^ glitch),
+      .rxdat_flitv     (mem_rxdat_flitv ^ glitch),
+      .rxdat_flit      (mem_rxdat_flit ^ {DAT_FLIT_W{glitch}}),
       .rxdat_lcrdv     (mem_rxdat_lcrdv),
-      .tx_deact        (mem_tx_deact),
+      .tx_deact        (mem_tx_deact ^ glitch),
       .tx_state        (mem_tx_state),
       .rx_state        (mem_rx_state),
       .txreq           (mem_txreq.dst),
@@ -250,6 +296,19 @@ module bh_link_tb;
       .flitpend(rxrsp_flitpend),
       .flitv   (rxrsp_flitv),
       .flit    (rxrsp_flit)
+  );
+
+  bh_link_tb_src #(
+      .FLIT_W(RSP_FLIT_W)
+  ) u_src_rxrsp1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .run     (rx_req && rx_ack),
+      .ret     (!rx_req && rx_ack),
+      .lcrdv   (rxrsp1_lcrdv),
+      .flitpend(rxrsp1_flitpend),
+      .flitv   (rxrsp1_flitv),
+      .flit    (rxrsp1_flit)
   );
 
   bh_link_tb_src #(
@@ -365,7 +424,7 @@ module bh_link_tb;
       .rst_n(rst_n),
       .valid(rxreq.valid),
       .flit (rxreq.flit),
-      .ready(rxreq.ready)
+      .ready(rxreq_ready_tb)
   );
 
   bh_link_tb_recv #(
@@ -375,7 +434,17 @@ module bh_link_tb;
       .rst_n(rst_n),
       .valid(rxrsp.valid),
       .flit (rxrsp.flit),
-      .ready(rxrsp.ready)
+      .ready(rxrsp_ready_tb)
+  );
+
+  bh_link_tb_recv #(
+      .FLIT_W(RSP_FLIT_W)
+  ) u_recv_rxrsp1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rxrsp1.valid),
+      .flit (rxrsp1.flit),
+      .ready(rxrsp1_ready_tb)
   );
 
   bh_link_tb_recv #(
@@ -385,7 +454,7 @@ module bh_link_tb;
       .rst_n(rst_n),
       .valid(rxdat.valid),
       .flit (rxdat.flit),
-      .ready(rxdat.ready)
+      .ready(rxdat_ready_tb)
   );
 
   bh_link_tb_recv #(
@@ -395,7 +464,7 @@ module bh_link_tb;
       .rst_n(rst_n),
       .valid(mem_rxrsp.valid),
       .flit (mem_rxrsp.flit),
-      .ready(mem_rxrsp.ready)
+      .ready(mem_rxrsp_ready_tb)
   );
 
   bh_link_tb_recv #(
@@ -405,7 +474,7 @@ module bh_link_tb;
       .rst_n(rst_n),
       .valid(mem_rxdat.valid),
       .flit (mem_rxdat.flit),
-      .ready(mem_rxdat.ready)
+      .ready(mem_rxdat_ready_tb)
   );
 
   bh_link_tb_drv #(
@@ -413,8 +482,8 @@ module bh_link_tb;
   ) u_drv_txrsp (
       .clk  (clk),
       .rst_n(rst_n),
-      .valid(txrsp.valid),
-      .flit (txrsp.flit),
+      .valid(txrsp_valid_tb),
+      .flit (txrsp_flit_tb),
       .ready(txrsp.ready)
   );
 
@@ -423,8 +492,8 @@ module bh_link_tb;
   ) u_drv_txdat (
       .clk  (clk),
       .rst_n(rst_n),
-      .valid(txdat.valid),
-      .flit (txdat.flit),
+      .valid(txdat_valid_tb),
+      .flit (txdat_flit_tb),
       .ready(txdat.ready)
   );
 
@@ -433,8 +502,8 @@ module bh_link_tb;
   ) u_drv_txsnp (
       .clk  (clk),
       .rst_n(rst_n),
-      .valid(txsnp.valid),
-      .flit (txsnp.flit),
+      .valid(txsnp_valid_tb),
+      .flit (txsnp_flit_tb),
       .ready(txsnp.ready)
   );
 
@@ -443,8 +512,8 @@ module bh_link_tb;
   ) u_drv_mem_txreq (
       .clk  (clk),
       .rst_n(rst_n),
-      .valid(mem_txreq.valid),
-      .flit (mem_txreq.flit),
+      .valid(mem_txreq_valid_tb),
+      .flit (mem_txreq_flit_tb),
       .ready(mem_txreq.ready)
   );
 
@@ -453,36 +522,91 @@ module bh_link_tb;
   ) u_drv_mem_txdat (
       .clk  (clk),
       .rst_n(rst_n),
-      .valid(mem_txdat.valid),
-      .flit (mem_txdat.flit),
+      .valid(mem_txdat_valid_tb),
+      .flit (mem_txdat_flit_tb),
       .ready(mem_txdat.ready)
   );
 
   // ===========================================================================
   // Monitors
   // ===========================================================================
-  // Nothing is granted, acknowledged or sent while reset is asserted
+  // Outputs fall at the first edge that samples reset, and TXSACTIVE rises
+  // at the first edge that samples it released
+  logic reset_sampled = 1'b1;
+
+  always @(posedge clk) begin
+    reset_sampled <= !rst_n;
+  end
+
   always @(negedge clk) begin
-    if (!rst_n) begin
-      if ({rxreq_lcrdv, rxrsp_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv} != '0) begin
-        fail("LCRDV high in reset");
+    if (reset_sampled) begin
+      if ({rxreq_lcrdv, rxrsp_lcrdv, rxrsp1_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv}
+          != '0) begin
+        fail("LCRDV high after an edge in reset");
       end
       if ({rx_ack, mem_rx_ack, tx_req, mem_tx_req} != '0) begin
-        fail("LINKACTIVE output high in reset");
+        fail("LINKACTIVE output high after an edge in reset");
       end
       if ({txrsp_flitv, txdat_flitv, txsnp_flitv, mem_txreq_flitv, mem_txdat_flitv} != '0) begin
-        fail("FLITV high in reset");
+        fail("FLITV high after an edge in reset");
       end
       if ({txrsp_flitpend, txdat_flitpend, txsnp_flitpend, mem_txreq_flitpend,
            mem_txdat_flitpend} != '0) begin
-        fail("FLITPEND high in reset");
+        fail("FLITPEND high after an edge in reset");
       end
       if (txsactive || mem_txsactive) begin
-        fail("TXSACTIVE high in reset");
+        fail("TXSACTIVE high after an edge in reset");
       end
     end else if (!txsactive || !mem_txsactive) begin
       fail("TXSACTIVE low out of reset");
     end
+  end
+
+  // Pins that come from flops hold still while every input glitches
+  logic [1023:0] pins_before;
+  bit            glitch_on = 1'b0;
+  int            glitch_checks = 0;
+
+  always @(posedge clk) begin
+    if (glitch_on) begin
+      #1;
+      pins_before = pins_out;
+      glitch = 1'b1;
+      #1;
+      if (pins_out !== pins_before) begin
+        fail($sformatf("output moved with an input glitch: %h", pins_out ^ pins_before));
+      end
+      glitch = 1'b0;
+      #1;
+      if (pins_out !== pins_before) begin
+        fail("output did not settle after an input glitch");
+      end
+      glitch_checks++;
+    end
+  end
+
+  // A credit is seen only up to the partner's first DEACTIVATE cycle
+  logic rx_req_q = 1'b0;
+  logic mem_rx_req_q = 1'b0;
+  int   deact_credits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!rx_req && !rx_req_q && {rxreq_lcrdv, rxrsp_lcrdv, rxrsp1_lcrdv, rxdat_lcrdv} != '0) begin
+        fail("requester port LCRDV after the first DEACTIVATE cycle");
+      end
+      if (!mem_rx_req && !mem_rx_req_q && {mem_rxrsp_lcrdv, mem_rxdat_lcrdv} != '0) begin
+        fail("memory port LCRDV after the first DEACTIVATE cycle");
+      end
+      if (!rx_req && rx_req_q) begin
+        deact_credits += $countones({rxreq_lcrdv, rxrsp_lcrdv, rxrsp1_lcrdv, rxdat_lcrdv});
+      end
+      if (!mem_rx_req && mem_rx_req_q) begin
+        deact_credits += $countones({mem_rxrsp_lcrdv, mem_rxdat_lcrdv});
+      end
+    end
+    rx_req_q     <= rx_req;
+    mem_rx_req_q <= mem_rx_req;
   end
 
   // Protocol flits only while the slice requests the link
@@ -499,28 +623,44 @@ module bh_link_tb;
 
   int                       err_req_count;
   int                       err_mem_count;
+  int                       err_req_last;
+  int                       err_mem_last;
   err_type_e                err_req_type;
   logic      [NODEID_W-1:0] err_req_src;
   logic      [  ADDR_W-1:0] err_req_addr;
   logic      [NODEID_W-1:0] err_mem_src;
 
+  // Events are counted from err.count, and the last report is kept
   always @(posedge clk) begin
     if (!rst_n) begin
       err_req_count <= 0;
       err_mem_count <= 0;
     end else begin
       if (err_req.valid) begin
-        err_req_count <= err_req_count + 1;
+        err_req_count <= err_req_count + int'(err_req.count);
+        err_req_last  <= int'(err_req.count);
         err_req_type  <= err_req.err_type;
         err_req_src   <= err_req.src_id;
         err_req_addr  <= err_req.addr;
+        if (err_req.count == '0 || err_req.type_mask != err_type_bit(1'b1, ERR_LINK_PROTOCOL)) begin
+          fail($sformatf("requester port error count %0d mask %h", err_req.count,
+                         err_req.type_mask));
+        end
+      end else if (err_req.count != '0 || err_req.type_mask != '0) begin
+        fail("requester port error count without valid");
       end
       if (err_mem.valid) begin
-        err_mem_count <= err_mem_count + 1;
+        err_mem_count <= err_mem_count + int'(err_mem.count);
+        err_mem_last  <= int'(err_mem.count);
         err_mem_src   <= err_mem.src_id;
-        if (err_mem.err_type != ERR_LINK_PROTOCOL) begin
+        if (err_mem.err_type != ERR_LINK_PROTOCOL || err_mem.addr != '0) begin
           fail($sformatf("memory port error type %0d", err_mem.err_type));
         end
+        if (err_mem.count == '0 || err_mem.type_mask != err_type_bit(1'b1, ERR_LINK_PROTOCOL)) begin
+          fail("memory port error count or mask");
+        end
+      end else if (err_mem.count != '0 || err_mem.type_mask != '0) begin
+        fail("memory port error count without valid");
       end
     end
   end
@@ -577,6 +717,11 @@ module bh_link_tb;
       rsp = rand_rsp();
       u_src_rxrsp.push(rsp);
       u_recv_rxrsp.expect_flit(rsp);
+      if (rxrsp1_en) begin
+        rsp = rand_rsp();
+        u_src_rxrsp1.push(rsp);
+        u_recv_rxrsp1.expect_flit(rsp);
+      end
       dat = rand_dat();
       u_src_rxdat.push(dat);
       u_recv_rxdat.expect_flit(dat);
@@ -607,6 +752,7 @@ module bh_link_tb;
 
   function automatic int pending();
     return u_recv_rxreq.expected.size() + u_recv_rxrsp.expected.size()
+        + u_recv_rxrsp1.expected.size()
         + u_recv_rxdat.expected.size() + u_recv_mem_rxrsp.expected.size()
         + u_recv_mem_rxdat.expected.size() + u_sink_txrsp.expected.size()
         + u_sink_txdat.expected.size() + u_sink_txsnp.expected.size()
@@ -623,6 +769,7 @@ module bh_link_tb;
   task automatic set_src_delay(input int delay);
     u_src_rxreq.delay     = delay;
     u_src_rxrsp.delay     = delay;
+    u_src_rxrsp1.delay    = delay;
     u_src_rxdat.delay     = delay;
     u_src_mem_rxrsp.delay = delay;
     u_src_mem_rxdat.delay = delay;
@@ -631,6 +778,8 @@ module bh_link_tb;
   task automatic set_random_pace();
     u_src_rxreq.gap_pct        = 30;
     u_src_rxrsp.gap_pct        = 30;
+    u_src_rxrsp1.gap_pct       = 30;
+    u_recv_rxrsp1.ready_pct    = 70;
     u_src_rxdat.gap_pct        = 30;
     u_src_mem_rxrsp.gap_pct    = 30;
     u_src_mem_rxdat.gap_pct    = 30;
@@ -694,6 +843,11 @@ module bh_link_tb;
     wait_drained();
 
     check_no_bubble("rxreq", u_recv_rxreq.first_cycle, u_recv_rxreq.last_cycle, N_FLITS);
+    check_no_bubble("rxrsp0", u_recv_rxrsp.first_cycle, u_recv_rxrsp.last_cycle, N_FLITS);
+    check_no_bubble("rxrsp1", u_recv_rxrsp1.first_cycle, u_recv_rxrsp1.last_cycle, N_FLITS);
+    if (u_recv_rxrsp.first_cycle != u_recv_rxrsp1.first_cycle) begin
+      fail("the two RSP channels did not run in the same cycles");
+    end
     check_no_bubble("rxdat", u_recv_rxdat.first_cycle, u_recv_rxdat.last_cycle, N_FLITS);
     check_no_bubble("mem_rxrsp", u_recv_mem_rxrsp.first_cycle, u_recv_mem_rxrsp.last_cycle,
                     N_FLITS);
@@ -982,7 +1136,8 @@ module bh_link_tb;
     if (rx_ack || mem_rx_ack) begin
       fail("LINKACTIVEACK high in STOP");
     end
-    if (u_src_rxreq.credits + u_src_rxrsp.credits + u_src_rxdat.credits != 0) begin
+    if (u_src_rxreq.credits + u_src_rxrsp.credits + u_src_rxrsp1.credits + u_src_rxdat.credits
+        + u_src_mem_rxrsp.credits + u_src_mem_rxdat.credits != 0) begin
       fail("partner credits left after RX STOP");
     end
     repeat (20) @(posedge clk);
@@ -995,7 +1150,8 @@ module bh_link_tb;
     wait_drained();
   endtask
 
-  // Reset in the middle of traffic, then a flit in the first cycle after it
+  // Reset in the middle of traffic with a flit in the last reset cycle, then
+  // a flit in the first cycle after it
   task automatic test_reset();
     req_flit_t req;
 
@@ -1007,21 +1163,26 @@ module bh_link_tb;
     rx_req     <= 1'b0;
     mem_rx_req <= 1'b0;
     rst_n      <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (2) @(posedge clk);
+
+    // Ignored, and not logged, because reset is sampled with it
+    req = req_flit_t'(rand_req());
+    direct_flitv <= 1'b1;
+    direct_flit  <= req;
+    @(posedge clk);
 
     // The link is in STOP and gave no credit, so the flit is dropped and logged
     req = req_flit_t'(rand_req());
-    rst_n        <= 1'b1;
-    direct_flitv <= 1'b1;
-    direct_flit  <= req;
+    rst_n       <= 1'b1;
+    direct_flit <= req;
     @(posedge clk);
     direct_flitv <= 1'b0;
     repeat (10) @(posedge clk);
     if (rxreq.valid || u_recv_rxreq.received != 0) begin
-      fail("flit in the first cycle after reset was taken");
+      fail("flit in reset or in the first cycle after reset was taken");
     end
-    if (err_req_count != 1 || err_req_type != ERR_LINK_PROTOCOL) begin
-      fail($sformatf("flit in the first cycle after reset: %0d errors logged", err_req_count));
+    if (err_req_count != 1 || err_req_type != ERR_LINK_PROTOCOL || err_req_src != req.src_id) begin
+      fail($sformatf("flits around reset: %0d errors logged", err_req_count));
     end
     if (rx_state != LINK_STOP || tx_state != LINK_RUN) begin
       fail($sformatf("link states after reset: rx %s tx %s", rx_state.name(), tx_state.name()));
@@ -1030,6 +1191,242 @@ module bh_link_tb;
     load_traffic(N_FLITS / 2);
     link_up();
     wait_drained();
+  endtask
+
+  // Drops both RX requests in a cycle that shows LCRDV on every RX channel.
+  // The partner counts those credits and returns them with the others.
+  task automatic deactivate_on_credits(input string name, input bit rsp1_on);
+    bit found = 1'b0;
+    int start_count;
+    start_count = deact_credits;
+    for (int wait_cycle = 0; wait_cycle < 400 && !found; wait_cycle++) begin
+      @(posedge clk);
+      #1;
+      if (rxreq_lcrdv && rxrsp_lcrdv && (rxrsp1_lcrdv || !rsp1_on) && rxdat_lcrdv
+          && mem_rxrsp_lcrdv && mem_rxdat_lcrdv) begin
+        rx_req     = 1'b0;
+        mem_rx_req = 1'b0;
+        found      = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("%s: no cycle with LCRDV on every RX channel", name));
+      return;
+    end
+    wait (rx_state == LINK_STOP && mem_rx_state == LINK_STOP);
+    @(posedge clk);
+    if (deact_credits - start_count != (rsp1_on ? 6 : 5)) begin
+      fail($sformatf("%s: %0d credits in the first DEACTIVATE cycle", name, deact_credits - start_count));
+    end
+    if (rx_ack || mem_rx_ack) begin
+      fail($sformatf("%s: LINKACTIVEACK high in STOP", name));
+    end
+    if (u_src_rxreq.credits + u_src_rxrsp.credits + u_src_rxrsp1.credits + u_src_rxdat.credits
+        + u_src_mem_rxrsp.credits + u_src_mem_rxdat.credits != 0) begin
+      fail($sformatf("%s: partner credits left after RX STOP", name));
+    end
+    if (u_src_rxreq.returned == 0 || u_src_rxrsp.returned == 0 || u_src_rxdat.returned == 0
+        || u_src_mem_rxrsp.returned == 0 || u_src_mem_rxdat.returned == 0
+        || (rsp1_on && u_src_rxrsp1.returned == 0)) begin
+      fail($sformatf("%s: a channel returned no credit", name));
+    end
+  endtask
+
+  // Deactivation with a credit in flight on every RX channel of both ports:
+  // first on the credits given at link-up, then under full-rate traffic
+  task automatic test_deact_inflight();
+    link_up();
+    deactivate_on_credits("link-up", 1'b1);
+    repeat (5) @(posedge clk);
+
+    load_traffic(N_FLITS);
+    link_up();
+    repeat (30) @(posedge clk);
+    deactivate_on_credits("traffic", 1'b1);
+    repeat (5) @(posedge clk);
+    link_up();
+    wait_drained();
+  endtask
+
+  // RXRSP1 off: no credit on it, a flit on it is dropped and logged, and
+  // deactivation does not wait for it. The bit is taken only in STOP.
+  task automatic test_rsp1_off();
+    rsp_flit_t rsp;
+    int        count;
+
+    rxrsp1_en <= 1'b0;
+    @(posedge clk);
+    load_traffic(N_FLITS / 2);
+    link_up();
+    repeat (20) @(posedge clk);
+
+    // Turning it on in RUN changes nothing yet
+    rxrsp1_en <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (u_src_rxrsp1.granted != 0) begin
+      fail("RXRSP1 credit while off");
+    end
+
+    count = err_req_count;
+    rsp   = rsp_flit_t'(rand_rsp());
+    u_src_rxrsp1.push(rsp);
+    u_src_rxrsp1.force_send();
+    repeat (5) @(posedge clk);
+    check_link_error("RXRSP1 flit while off", count, rsp.src_id);
+
+    deactivate_on_credits("RXRSP1 off", 1'b0);
+
+    // Taken in STOP, so the next link-up grants on RXRSP1
+    load_traffic(N_FLITS / 2);
+    link_up();
+    wait_drained();
+    if (u_src_rxrsp1.granted == 0 || u_recv_rxrsp1.received != N_FLITS / 2) begin
+      fail("RXRSP1 not running after it was turned on in STOP");
+    end
+
+    // Off again in RUN: still running until the next STOP
+    load_traffic(N_FLITS / 2);
+    rxrsp1_en <= 1'b0;
+    wait_drained();
+    if (u_recv_rxrsp1.received != N_FLITS) begin
+      fail("RXRSP1 stopped before STOP");
+    end
+    rx_req     <= 1'b0;
+    mem_rx_req <= 1'b0;
+    wait (rx_state == LINK_STOP && mem_rx_state == LINK_STOP);
+    if (u_src_rxrsp1.credits != 0) begin
+      fail("RXRSP1 credits left after STOP");
+    end
+    repeat (5) @(posedge clk);
+    begin
+      int granted;
+      granted = u_src_rxrsp1.granted;
+      load_traffic(N_FLITS);
+      link_up();
+      repeat (30) @(posedge clk);
+      deactivate_on_credits("RXRSP1 off again", 1'b0);
+      link_up();
+      wait_drained();
+      if (u_src_rxrsp1.granted != granted) begin
+        fail("RXRSP1 credit after it was turned off in STOP");
+      end
+    end
+  endtask
+
+  // Several dropped flits and excess credits in one cycle are one event each
+  task automatic test_error_burst();
+    req_flit_t req;
+    rsp_flit_t rsp;
+    rsp_flit_t rsp1;
+    dat_flit_t dat;
+
+    // TX links come up on their own, and the RX links stay in STOP
+    wait (u_sink_txrsp.outstanding == MAX_LCRD && u_sink_txdat.outstanding == MAX_LCRD
+          && u_sink_txsnp.outstanding == MAX_LCRD && u_sink_mem_txreq.outstanding == MAX_LCRD
+          && u_sink_mem_txdat.outstanding == MAX_LCRD);
+    repeat (2) @(posedge clk);
+
+    // Everything at once
+    req  = req_flit_t'(rand_req());
+    rsp  = rsp_flit_t'(rand_rsp());
+    rsp1 = rsp_flit_t'(rand_rsp());
+    dat  = dat_flit_t'(rand_dat());
+    u_src_rxreq.push(req);
+    u_src_rxrsp.push(rsp);
+    u_src_rxrsp1.push(rsp1);
+    u_src_rxdat.push(dat);
+    u_src_mem_rxrsp.push(rsp1);
+    u_src_mem_rxdat.push(dat);
+    u_src_rxreq.force_send();
+    u_src_rxrsp.force_send();
+    u_src_rxrsp1.force_send();
+    u_src_rxdat.force_send();
+    u_src_mem_rxrsp.force_send();
+    u_src_mem_rxdat.force_send();
+    u_sink_txrsp.force_credit();
+    u_sink_txdat.force_credit();
+    u_sink_txsnp.force_credit();
+    u_sink_mem_txreq.force_credit();
+    u_sink_mem_txdat.force_credit();
+    repeat (5) @(posedge clk);
+    if (err_req_count != 7 || err_req_last != 7 || err_req_src != req.src_id
+        || err_req_addr != req.addr) begin
+      fail($sformatf("requester burst: %0d events (%0d in one report) src %0d addr %h",
+                     err_req_count, err_req_last, err_req_src, err_req_addr));
+    end
+    if (err_mem_count != 4 || err_mem_last != 4 || err_mem_src != rsp1.src_id) begin
+      fail($sformatf("memory burst: %0d events (%0d in one report) src %0d", err_mem_count,
+                     err_mem_last, err_mem_src));
+    end
+
+    // RSP1 comes before DAT, and the address is zero without a REQ flit
+    rsp1 = rsp_flit_t'(rand_rsp());
+    dat  = dat_flit_t'(rand_dat());
+    u_src_rxrsp1.push(rsp1);
+    u_src_rxdat.push(dat);
+    u_src_mem_rxdat.push(dat);
+    u_src_rxrsp1.force_send();
+    u_src_rxdat.force_send();
+    u_src_mem_rxdat.force_send();
+    u_sink_mem_txdat.force_credit();
+    repeat (5) @(posedge clk);
+    if (err_req_count != 9 || err_req_last != 2 || err_req_src != rsp1.src_id
+        || err_req_addr != '0) begin
+      fail($sformatf("RSP1 and DAT drops: %0d events src %0d addr %h", err_req_count,
+                     err_req_src, err_req_addr));
+    end
+    if (err_mem_count != 6 || err_mem_last != 2 || err_mem_src != dat.src_id) begin
+      fail($sformatf("memory DAT drop and credit: %0d events src %0d", err_mem_count,
+                     err_mem_src));
+    end
+
+    // Credits alone have no source
+    u_sink_txrsp.force_credit();
+    u_sink_txsnp.force_credit();
+    repeat (5) @(posedge clk);
+    if (err_req_count != 11 || err_req_last != 2 || err_req_src != '0 || err_req_addr != '0) begin
+      fail($sformatf("excess credits: %0d events src %0d", err_req_count, err_req_src));
+    end
+  endtask
+
+  // Random traffic, deactivation and reset, with every input glitched in the
+  // middle of every cycle
+  task automatic reset_all();
+    rx_req     <= 1'b0;
+    mem_rx_req <= 1'b0;
+    rst_n      <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic set_full_pace();
+    u_src_rxreq.gap_pct        = 0;
+    u_src_rxrsp.gap_pct        = 0;
+    u_src_rxrsp1.gap_pct       = 0;
+    u_src_rxdat.gap_pct        = 0;
+    u_src_mem_rxrsp.gap_pct    = 0;
+    u_src_mem_rxdat.gap_pct    = 0;
+    u_recv_rxreq.ready_pct     = 100;
+    u_recv_rxrsp.ready_pct     = 100;
+    u_recv_rxrsp1.ready_pct    = 100;
+    u_recv_rxdat.ready_pct     = 100;
+    u_recv_mem_rxrsp.ready_pct = 100;
+    u_recv_mem_rxdat.ready_pct = 100;
+  endtask
+
+  task automatic test_glitch();
+    glitch_on = 1'b1;
+    test_deactivate();
+    reset_all();
+    set_full_pace();
+    test_deact_inflight();
+    reset_all();
+    test_random();
+    glitch_on = 1'b0;
+    if (glitch_checks < 1000) begin
+      fail($sformatf("only %0d glitch checks", glitch_checks));
+    end
   endtask
 
   // ===========================================================================
@@ -1045,6 +1442,7 @@ module bh_link_tb;
     rx_req          = 1'b0;
     mem_rx_req      = 1'b0;
     rxreq_credit_en = 1'b1;
+    rxrsp1_en       = 1'b1;
     tx_deact        = 1'b0;
     mem_tx_deact    = 1'b0;
     direct_flitv    = 1'b0;
@@ -1061,17 +1459,22 @@ module bh_link_tb;
       "excess_credit": test_excess_credit();
       "deactivate":    test_deactivate();
       "reset":         test_reset();
+      "deact_inflight": test_deact_inflight();
+      "rsp1_off":      test_rsp1_off();
+      "error_burst":   test_error_burst();
+      "glitch":        test_glitch();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
 
     if (test_name != "no_credit" && test_name != "excess_credit" && test_name != "reset"
+        && test_name != "rsp1_off" && test_name != "error_burst"
         && (err_req_count != 0 || err_mem_count != 0)) begin
       fail($sformatf("unexpected link errors: %0d %0d", err_req_count, err_mem_count));
     end
 
     errors += u_sink_txrsp.errors + u_sink_txdat.errors + u_sink_txsnp.errors
         + u_sink_mem_txreq.errors + u_sink_mem_txdat.errors + u_recv_rxreq.errors
-        + u_recv_rxrsp.errors + u_recv_rxdat.errors + u_recv_mem_rxrsp.errors
+        + u_recv_rxrsp.errors + u_recv_rxrsp1.errors + u_recv_rxdat.errors + u_recv_mem_rxrsp.errors
         + u_recv_mem_rxdat.errors;
     if (errors != 0) begin
       $fatal(1, "%0d checks failed", errors);

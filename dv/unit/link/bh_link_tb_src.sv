@@ -23,6 +23,8 @@ module bh_link_tb_src #(
   int                           gap_pct;
   bit                           force_next;
   int                           sent;
+  int                           granted;
+  int                           returned;
 
   task automatic push(input logic [FLIT_W-1:0] value);
     queue.push_back(value);
@@ -44,13 +46,16 @@ module bh_link_tb_src #(
       queue.delete();
       usable_at.delete();
       cycle   = 0;
-      credits = 0;
-      sent    = 0;
+      credits  = 0;
+      sent     = 0;
+      granted  = 0;
+      returned = 0;
       flitv    <= 1'b0;
       flitpend <= 1'b0;
     end else begin
       cycle++;
       if (lcrdv) begin
+        granted++;
         usable_at.push_back(cycle + longint'(delay));
       end
       while (usable_at.size() != 0 && usable_at[0] <= cycle) begin
@@ -70,6 +75,7 @@ module bh_link_tb_src #(
         flit  <= queue.pop_front();
       end else if (ret && credits > 0) begin
         credits--;
+        returned++;
         flitv <= 1'b1;
         flit  <= '0;
       end
