@@ -29,6 +29,9 @@ module bh_regs_chk (
   a_pslverr_pready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && !irq);
+
   // ---------------------------------------------------------------------------
   // Error log and interrupt
   // ---------------------------------------------------------------------------

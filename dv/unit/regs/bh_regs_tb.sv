@@ -70,14 +70,14 @@ module bh_regs_tb
       .DATA_LINES(DATA_LINES)
   ) u_dut (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n ^ glitch),
       .node_id     (node_id),
       .snf_node_id (snf_node_id),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .paddr       (paddr),
-      .pwdata      (pwdata),
+      .psel        (psel ^ glitch),
+      .penable     (penable ^ glitch),
+      .pwrite      (pwrite ^ glitch),
+      .paddr       (paddr ^ {APB_ADDR_W{glitch}}),
+      .pwdata      (pwdata ^ {APB_DATA_W{glitch}}),
       .prdata      (prdata),
       .pready      (pready),
       .pslverr     (pslverr),
@@ -98,20 +98,47 @@ module bh_regs_tb
   err_type_e                   drive_type  [NUM_SOURCES];
   logic      [     ADDR_W-1:0] drive_addr  [NUM_SOURCES];
   logic      [   NODEID_W-1:0] drive_src   [NUM_SOURCES];
+  int                          drive_count [NUM_SOURCES];
+  logic      [  ERR_TYPES-1:0] drive_mask  [NUM_SOURCES];
+
+  // Inputs are inverted while glitch is high, in the middle of a cycle
+  logic glitch = 1'b0;
 
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_source
-    assign err_source[source].valid    = drive_valid[source];
-    assign err_source[source].err_type = drive_type[source];
-    assign err_source[source].addr     = drive_addr[source];
-    assign err_source[source].src_id   = drive_src[source];
-    assign err_source[source].count    = ERR_EVENTS_W'(drive_valid[source]);
-    assign err_source[source].type_mask = err_type_bit(drive_valid[source], drive_type[source]);
+    assign err_source[source].valid     = drive_valid[source] ^ glitch;
+    assign err_source[source].err_type  = err_type_e'(drive_type[source] ^ {ERR_TYPE_W{glitch}});
+    assign err_source[source].addr      = drive_addr[source] ^ {ADDR_W{glitch}};
+    assign err_source[source].src_id    = drive_src[source] ^ {NODEID_W{glitch}};
+    assign err_source[source].count     =
+        (drive_valid[source] ? ERR_EVENTS_W'(drive_count[source]) : '0) ^ {ERR_EVENTS_W{glitch}};
+    assign err_source[source].type_mask =
+        (drive_valid[source] ? drive_mask[source] : '0) ^ {ERR_TYPES{glitch}};
   end
 
   // Raise one event on a source in the next cycle
   task automatic post_event(input int source, input err_type_e kind);
     drive_valid[source] <= 1'b1;
     drive_type[source]  <= kind;
+    drive_count[source] <= 1;
+    drive_mask[source]  <= err_type_bit(1'b1, kind);
+    drive_addr[source]  <= {$urandom(), $urandom()};
+    drive_src[source]   <= NODEID_W'($urandom());
+  endtask
+
+  // Raise count events of the given types on one source in the next cycle.
+  // The lowest type is the one the source reports.
+  task automatic post_events(input int source, input int count, input logic [ERR_TYPES-1:0] kinds);
+    int lowest;
+    lowest = 0;
+    for (int kind = ERR_TYPES - 1; kind > 0; kind--) begin
+      if (kinds[kind]) begin
+        lowest = kind;
+      end
+    end
+    drive_valid[source] <= 1'b1;
+    drive_type[source]  <= err_type_e'(lowest);
+    drive_count[source] <= count;
+    drive_mask[source]  <= kinds;
     drive_addr[source]  <= {$urandom(), $urandom()};
     drive_src[source]   <= NODEID_W'($urandom());
   endtask
@@ -169,9 +196,11 @@ module bh_regs_tb
       best   = -1;
       for (int source = 0; source < NUM_SOURCES; source++) begin
         if (drive_valid[source]) begin
-          events++;
-          if (drive_type[source] >= 1 && drive_type[source] <= 9) begin
-            ref_irq_status[drive_type[source]] = 1'b1;
+          events += drive_count[source];
+          for (int kind = 1; kind <= 9; kind++) begin
+            if (drive_mask[source][kind]) begin
+              ref_irq_status[kind] = 1'b1;
+            end
           end
           if (best < 0 || drive_type[source] < drive_type[best]) begin
             best = source;
@@ -197,10 +226,17 @@ module bh_regs_tb
   logic irq_expected_now;
   logic irq_expected_last;
 
+  // Outputs fall at the first edge that samples reset
+  logic reset_sampled = 1'b1;
+
+  always @(posedge clk) begin
+    reset_sampled <= !rst_n;
+  end
+
   always @(negedge clk) begin
-    if (!rst_n) begin
-      if (pready || pslverr || irq) begin
-        fail("pready, pslverr or irq high in reset");
+    if (reset_sampled) begin
+      if (pready || pslverr || irq || prdata != '0) begin
+        fail("pready, pslverr, prdata or irq high after an edge in reset");
       end
       irq_expected_last <= 1'b0;
     end else begin
@@ -209,6 +245,49 @@ module bh_regs_tb
         fail($sformatf("irq %b, IRQ_STATUS and IRQ_ENABLE say %b", irq, irq_expected_now));
       end
       irq_expected_last <= irq_expected_now;
+    end
+  end
+
+  // Outputs, controls included, hold still while every input glitches
+  bit          glitch_on = 1'b0;
+  int          glitch_checks = 0;
+  logic [63:0] outputs_now;
+  logic [63:0] outputs_before;
+
+  assign outputs_now = {
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    cfg.dmt_en,
+    cfg.dct_en,
+    cfg.rxrsp1_en,
+    cfg.req_tx_deact,
+    cfg.mem_tx_deact,
+    cfg.aging_threshold
+  };
+
+  task automatic flip_status();
+    cfg.sf_clear_done = !cfg.sf_clear_done;
+    cfg.req_tx_state  = link_state_e'(~cfg.req_tx_state);
+    cfg.req_rx_state  = link_state_e'(~cfg.req_rx_state);
+    cfg.mem_tx_state  = link_state_e'(~cfg.mem_tx_state);
+    cfg.mem_rx_state  = link_state_e'(~cfg.mem_rx_state);
+  endtask
+
+  always @(posedge clk) begin
+    if (glitch_on) begin
+      #1;
+      outputs_before = outputs_now;
+      glitch = 1'b1;
+      flip_status();
+      #1;
+      if (outputs_now !== outputs_before) begin
+        fail($sformatf("output moved with an input glitch: %h", outputs_now ^ outputs_before));
+      end
+      glitch = 1'b0;
+      flip_status();
+      glitch_checks++;
     end
   end
 
@@ -289,7 +368,7 @@ module bh_regs_tb
     check_reg(12'h040, 32'h0000_0000);
     check_reg(12'h044, 32'h0000_0000);
     check_reg(12'h048, 32'h0000_0000);
-    if (!cfg.dmt_en || !cfg.dct_en || cfg.req_tx_deact || cfg.mem_tx_deact
+    if (!cfg.dmt_en || !cfg.dct_en || !cfg.rxrsp1_en || cfg.req_tx_deact || cfg.mem_tx_deact
         || cfg.aging_threshold != 16'd256) begin
       fail("control outputs not at reset values");
     end
@@ -317,17 +396,23 @@ module bh_regs_tb
     // CTRL: only its five bits are kept
     write_reg(12'h020, 32'hFFFF_FFFF);
     check_reg(12'h020, 32'h0000_0037);
-    if (!cfg.dmt_en || !cfg.dct_en || !cfg.req_tx_deact || !cfg.mem_tx_deact) begin
+    if (!cfg.dmt_en || !cfg.dct_en || !cfg.rxrsp1_en || !cfg.req_tx_deact || !cfg.mem_tx_deact)
+    begin
       fail("CTRL outputs after writing ones");
     end
     write_reg(12'h020, 32'h0000_0000);
     check_reg(12'h020, 32'h0000_0000);
-    if (cfg.dmt_en || cfg.dct_en || cfg.req_tx_deact || cfg.mem_tx_deact) begin
+    if (cfg.dmt_en || cfg.dct_en || cfg.rxrsp1_en || cfg.req_tx_deact || cfg.mem_tx_deact) begin
       fail("CTRL outputs after writing zeros");
+    end
+    write_reg(12'h020, 32'h0000_0004);
+    check_reg(12'h020, 32'h0000_0004);
+    if (cfg.dmt_en || cfg.dct_en || !cfg.rxrsp1_en || cfg.req_tx_deact || cfg.mem_tx_deact) begin
+      fail("CTRL outputs after writing RXRSP1_EN alone");
     end
     write_reg(12'h020, 32'h0000_0012);
     check_reg(12'h020, 32'h0000_0012);
-    if (cfg.dmt_en || !cfg.dct_en || !cfg.req_tx_deact || cfg.mem_tx_deact) begin
+    if (cfg.dmt_en || !cfg.dct_en || cfg.rxrsp1_en || !cfg.req_tx_deact || cfg.mem_tx_deact) begin
       fail("CTRL outputs after writing 0x12");
     end
 
@@ -469,6 +554,49 @@ module bh_regs_tb
     check_log();
   endtask
 
+  // Several events from one unit in one cycle: each is counted, every type
+  // bit is set, the lowest type is captured and OVERFLOW is set
+  task automatic test_multi();
+    post_events(0, 3, err_type_bit(1'b1, ERR_LINK_PROTOCOL));
+    @(posedge clk);
+    end_events();
+    repeat (2) @(posedge clk);
+    check_log();
+    if (ref_count != 3 || !ref_overflow || ref_type != ERR_LINK_PROTOCOL) begin
+      fail("reference after three events of one unit");
+    end
+
+    // Two types from one unit, and one event from another unit
+    write_reg(12'h03C, 32'h1);
+    write_reg(12'h044, 32'hFFFF);
+    post_events(4, 2, err_type_bit(1'b1, ERR_UNKNOWN_DBID) | err_type_bit(1'b1, ERR_LINK_PROTOCOL));
+    post_event(5, ERR_MEM_DATA_CHECK);
+    @(posedge clk);
+    end_events();
+    repeat (2) @(posedge clk);
+    check_log();
+    if (ref_count != 3 || ref_type != ERR_UNKNOWN_DBID || ref_irq_status != 16'h02A0) begin
+      fail("reference after two types from one unit");
+    end
+
+    // Seven events from every unit in one cycle
+    write_reg(12'h03C, 32'h1);
+    write_reg(12'h044, 32'hFFFF);
+    post_events(0, 7, err_type_bit(1'b1, ERR_LINK_PROTOCOL));
+    post_events(1, 7, err_type_bit(1'b1, ERR_LINK_PROTOCOL));
+    post_events(2, 7, err_type_bit(1'b1, ERR_BAD_REQUEST) | err_type_bit(1'b1, ERR_NO_GRANT));
+    post_events(3, 7, err_type_bit(1'b1, ERR_UNKNOWN_DBID) | err_type_bit(1'b1, ERR_MEM_WRITE));
+    post_events(4, 7, err_type_bit(1'b1, ERR_UNKNOWN_DBID));
+    post_events(5, 7, err_type_bit(1'b1, ERR_REQ_DATA_CHECK) | err_type_bit(1'b1, ERR_MEM_DATA_CHECK));
+    @(posedge clk);
+    end_events();
+    repeat (2) @(posedge clk);
+    check_log();
+    if (ref_count != 42 || ref_type != ERR_BAD_REQUEST) begin
+      fail("reference after seven events from every unit");
+    end
+  endtask
+
   // Clears, W1C writes and events meet in random cycles
   task automatic test_random();
     logic [31:0] value;
@@ -482,6 +610,8 @@ module bh_regs_tb
             for (int source = 0; source < NUM_SOURCES; source++) begin
               if ($urandom_range(3) == 0) begin
                 post_event(source, err_type_e'($urandom_range(9, 1)));
+              end else if ($urandom_range(7) == 0) begin
+                post_events(source, $urandom_range(7, 2), ERR_TYPES'($urandom()) & 16'h03FE | 16'h0200);
               end else begin
                 drive_valid[source] <= 1'b0;
               end
@@ -513,11 +643,39 @@ module bh_regs_tb
     end
   endtask
 
+  // ERR_COUNT stops at 0xFFFF with several events per unit in each cycle
+  task automatic test_saturate_multi();
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      post_events(source, 7, err_type_bit(1'b1, ERR_UNKNOWN_DBID));
+    end
+    repeat (1600) @(posedge clk);
+    end_events();
+    repeat (2) @(posedge clk);
+    check_reg(12'h048, 32'h0000_FFFF);
+    check_log();
+  endtask
+
+  // Accesses, events and a reset with every input glitched in mid-cycle
+  task automatic test_glitch();
+    glitch_on = 1'b1;
+    test_access();
+    test_random();
+    cfg.sf_clear_done = 1'b0;
+    cfg.req_tx_state  = LINK_STOP;
+    cfg.req_rx_state  = LINK_STOP;
+    cfg.mem_tx_state  = LINK_STOP;
+    cfg.mem_rx_state  = LINK_STOP;
+    test_reset();
+    glitch_on = 1'b0;
+    if (glitch_checks < 1000) begin
+      fail($sformatf("only %0d glitch checks", glitch_checks));
+    end
+  endtask
+
   // ERR_COUNT stops at 0xFFFF
   task automatic test_saturate();
-    drive_valid <= '1;
     for (int source = 0; source < NUM_SOURCES; source++) begin
-      drive_type[source] <= ERR_UNKNOWN_DBID;
+      post_event(source, ERR_UNKNOWN_DBID);
     end
     repeat (11000) @(posedge clk);
     end_events();
@@ -592,6 +750,8 @@ module bh_regs_tb
     cfg.mem_rx_state  = LINK_STOP;
     for (int source = 0; source < NUM_SOURCES; source++) begin
       drive_type[source] = ERR_NONE;
+      drive_count[source] = 0;
+      drive_mask[source] = '0;
       drive_addr[source] = '0;
       drive_src[source]  = '0;
     end
@@ -604,6 +764,9 @@ module bh_regs_tb
       "errors":   test_errors();
       "random":   test_random();
       "saturate": test_saturate();
+      "multi":    test_multi();
+      "saturate_multi": test_saturate_multi();
+      "glitch":   test_glitch();
       "reset":    test_reset();
       default:    $fatal(1, "unknown test %s", test_name);
     endcase
