@@ -36,6 +36,7 @@ module bh_fv_link_tx
   logic              req;
   logic              take_en;
   logic              return_en;
+  logic              pend_en;
   link_state_e       state;
   logic              in_ready;
   logic              flitpend;
@@ -51,6 +52,7 @@ module bh_fv_link_tx
       .linkactiveack(ack),
       .take_en      (take_en),
       .return_en    (return_en),
+      .pend_en      (pend_en),
       .state        (state)
   );
 
@@ -61,6 +63,7 @@ module bh_fv_link_tx
       .rst_n        (rst_n),
       .take_en      (take_en),
       .return_en    (return_en),
+      .pend_en      (pend_en),
       .in_valid     (in_valid),
       .in_flit      (in_flit),
       .in_ready     (in_ready),
@@ -104,9 +107,10 @@ module bh_fv_link_tx
     in_flit_q <= in_flit;
   end
 
-  // Legal partner: credits only in RUN and at most 15 out, ACK follows REQ
+  // Legal partner: credits in RUN and in the first DEACTIVATE cycle, at most
+  // 15 out, ACK follows REQ
   m_lcrdv_run :
-  assume property (@(posedge clk) !lcrdv || (rst_n && req && ack));
+  assume property (@(posedge clk) !lcrdv || (rst_n && req_q && ack && ack_q));
 
   m_lcrdv_max :
   assume property (@(posedge clk) !lcrdv || partner_owed_q < COUNT_W'(MAX_LCRD));
@@ -140,7 +144,7 @@ module bh_fv_link_tx
   assert property (@(posedge clk) !rst_n || partner_owed_q <= COUNT_W'(MAX_LCRD));
 
   a_flit_credit :
-  assert property (@(posedge clk) !flitv || partner_owed_q != '0);
+  assert property (@(posedge clk) !rst_n || !flitv || partner_owed_q != '0);
 
   a_no_excess :
   assert property (@(posedge clk) !rst_n || !excess_credit);
@@ -152,13 +156,13 @@ module bh_fv_link_tx
   // Flits
   // ===========================================================================
   a_flitpend :
-  assert property (@(posedge clk) !flitv || flitpend_q);
+  assert property (@(posedge clk) !rst_n || !flitv || flitpend_q);
 
   a_flit_run :
-  assert property (@(posedge clk) !flitv || flit == LCRD_RETURN || (req && ack));
+  assert property (@(posedge clk) !rst_n || !flitv || flit == LCRD_RETURN || (req && ack));
 
   a_lcrd_deactivate :
-  assert property (@(posedge clk) !flitv || flit != LCRD_RETURN || (!req && ack));
+  assert property (@(posedge clk) !rst_n || !flitv || flit != LCRD_RETURN || (!req && ack));
 
   a_flit_passed :
   assert property (@(posedge clk)
@@ -168,8 +172,14 @@ module bh_fv_link_tx
   assert property (@(posedge clk)
       !rst_n || !flitv || flit == LCRD_RETURN || (in_valid_q && in_ready_q));
 
+  // Outputs are low after the reset edge
   a_reset_quiet :
-  assert property (@(posedge clk) rst_n || (!flitv && !flitpend && !req));
+  assert property (@(posedge clk) !(reset_count_q == 2'd1) || (!flitv && !flitpend && !req));
+
+  // FLITPEND is high only in a cycle that starts with a credit and can send
+  a_flitpend_credit :
+  assert property (@(posedge clk)
+      !rst_n || !flitpend || (u_tx.credits != '0 && (take_en || return_en || state == LINK_RUN)));
 
   // ===========================================================================
   // LINKACTIVEREQ
@@ -183,6 +193,9 @@ module bh_fv_link_tx
   a_run_state :
   assert property (@(posedge clk)
       !rst_n || (state == LINK_RUN) == (req && ack) || (state == LINK_ACTIVATE && ack));
+
+  c_deactivate_credit :
+  cover property (@(posedge clk) rst_n && req_q && !req && lcrdv);
 
   c_return_all :
   cover property (@(posedge clk) rst_n && ack_q && !ack && !req && partner_owed_q == '0);

@@ -1,8 +1,10 @@
 # =============================================================================
-# link_rx.sby : receive link credits, buffer and LINKACTIVEACK
+# link_rx.sby : three receive channels under one LINKACTIVE pair
 # =============================================================================
-# Unbounded proof by PDR at DEPTH 8 (the RXRSP and RXDAT buffers). The cover
-# task shows the tracked flit leaving with two flits ahead of it.
+# Unbounded proof by PDR at DEPTH 8 (the RSP and DAT buffers). The cover task
+# shows the tracked flit leaving with two flits ahead of it, a credit on every
+# channel in the partner's first DEACTIVATE cycle, and STOP with one channel
+# off.
 
 [tasks]
 prove

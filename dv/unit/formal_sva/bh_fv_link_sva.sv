@@ -5,55 +5,90 @@
 module bh_fv_link_rx_sva
   import bh_pkg::*;
 #(
-    parameter int FLIT_W  = 4,
-    parameter int DEPTH   = 4,
-    parameter int COUNT_W = 6
+    parameter int FLIT_W   = 4,
+    parameter int DEPTH    = 4,
+    parameter int COUNT_W  = 6,
+    parameter int CHANNELS = 3
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               partner_req,
-    input logic               ack,
-    input logic               lcrdv,
-    input logic               dropped,
-    input logic               pop,
-    input logic [ FLIT_W-1:0] out_flit,
-    input logic [COUNT_W-1:0] partner_credits,
-    input logic [COUNT_W-1:0] buffered,
-    input logic [COUNT_W-1:0] held,
-    input logic [ LCRD_W-1:0] outstanding,
-    input logic               lcrdv_pending,
-    input logic               tracking,
-    input logic [COUNT_W-1:0] track_ahead,
-    input logic [ FLIT_W-1:0] track_flit
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             partner_req,
+    input logic                             ack,
+    input logic                             chan_on_q,
+    input logic [CHANNELS-1:0]              lcrdv,
+    input logic [CHANNELS-1:0]              dropped,
+    input logic                             pop,
+    input logic [  FLIT_W-1:0]              out_flit,
+    input logic [CHANNELS-1:0][COUNT_W-1:0] partner_credits,
+    input logic [CHANNELS-1:0][COUNT_W-1:0] buffered,
+    input logic [CHANNELS-1:0][COUNT_W-1:0] held,
+    input logic [CHANNELS-1:0][ LCRD_W-1:0] outstanding,
+    input logic [CHANNELS-1:0]              lcrdv_pending,
+    input logic                             tracking,
+    input logic [ COUNT_W-1:0]              track_ahead,
+    input logic [  FLIT_W-1:0]              track_flit
 );
 
-  // Checks start one cycle after the harness reset has been applied
+  // Checks start two cycles after the harness reset has been applied, so that
+  // $past never reaches back to the outputs of the reset cycle, which are
+  // left from before the reset edge
+  logic ready_q = 1'b0;
   logic live_q = 1'b0;
 
-  always_ff @(posedge clk) live_q <= rst_n === 1'b1;
+  always_ff @(posedge clk) begin
+    ready_q <= rst_n === 1'b1;
+    live_q  <= ready_q;
+  end
+
+  logic [CHANNELS-1:0] partner_home;
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      partner_home[channel] = partner_credits[channel] == '0;
+    end
+  end
 
   // verilog_format: off
-  // Credits
-  a_credit_balance :
-  assert property (@(posedge clk) disable iff (!live_q)
-      COUNT_W'(outstanding) == partner_credits + COUNT_W'(lcrdv_pending));
+  // Credits and buffer of each channel
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+    a_credit_balance :
+    assert property (@(posedge clk) disable iff (!live_q)
+        COUNT_W'(outstanding[channel])
+        == partner_credits[channel] + COUNT_W'(lcrdv_pending[channel]));
 
-  a_credit_room :
-  assert property (@(posedge clk) disable iff (!live_q)
-      partner_credits + buffered <= COUNT_W'(DEPTH));
+    a_credit_room :
+    assert property (@(posedge clk) disable iff (!live_q)
+        partner_credits[channel] + buffered[channel] <= COUNT_W'(DEPTH));
 
-  a_credit_max :
-  assert property (@(posedge clk) disable iff (!live_q) partner_credits <= COUNT_W'(MAX_LCRD));
+    a_credit_max :
+    assert property (@(posedge clk) disable iff (!live_q)
+        partner_credits[channel] <= COUNT_W'(MAX_LCRD));
+
+    a_held_count :
+    assert property (@(posedge clk) disable iff (!live_q) buffered[channel] == held[channel]);
+
+    a_fifo_bound :
+    assert property (@(posedge clk) disable iff (!live_q) buffered[channel] <= COUNT_W'(DEPTH));
+  end
 
   a_no_drop :
-  assert property (@(posedge clk) disable iff (!live_q) !dropped);
+  assert property (@(posedge clk) disable iff (!live_q) dropped == '0);
 
+  // A credit may be given in the partner's first DEACTIVATE cycle, never later
   a_lcrdv_run :
-  assert property (@(posedge clk) lcrdv |-> partner_req && ack);
+  assert property (@(posedge clk) disable iff (!live_q)
+      lcrdv != '0 |-> ack && $past(ack) && $past(partner_req));
 
   a_stop_no_credit :
   assert property (@(posedge clk) disable iff (!live_q)
-      !partner_req && !ack |-> partner_credits == '0);
+      !partner_req && !ack |-> &partner_home);
+
+  a_off_quiet :
+  assert property (@(posedge clk) disable iff (!live_q)
+      !chan_on_q |-> !lcrdv[1] && partner_home[1]);
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !ack && lcrdv == '0);
 
   // LINKACTIVEACK
   a_ack_rise :
@@ -61,17 +96,11 @@ module bh_fv_link_rx_sva
 
   a_ack_fall :
   assert property (@(posedge clk) disable iff (!live_q)
-      $fell(ack) |-> $past(!partner_req) && partner_credits == '0);
+      $fell(ack) |-> $past(!partner_req) && &partner_home);
 
-  // Buffer
-  a_held_count :
-  assert property (@(posedge clk) disable iff (!live_q) buffered == held);
-
-  a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!live_q) buffered <= COUNT_W'(DEPTH));
-
+  // Tracked flit of channel 0
   a_track_held :
-  assert property (@(posedge clk) disable iff (!live_q) tracking |-> track_ahead < held);
+  assert property (@(posedge clk) disable iff (!live_q) tracking |-> track_ahead < held[0]);
 
   a_track_order :
   assert property (@(posedge clk) disable iff (!live_q)
@@ -100,10 +129,16 @@ module bh_fv_link_tx_sva
     input logic [COUNT_W-1:0] partner_owed
 );
 
-  // Checks start one cycle after the harness reset has been applied
+  // Checks start two cycles after the harness reset has been applied, so that
+  // $past never reaches back to the outputs of the reset cycle, which are
+  // left from before the reset edge
+  logic ready_q = 1'b0;
   logic live_q = 1'b0;
 
-  always_ff @(posedge clk) live_q <= rst_n === 1'b1;
+  always_ff @(posedge clk) begin
+    ready_q <= rst_n === 1'b1;
+    live_q  <= ready_q;
+  end
 
   localparam logic [FLIT_W-1:0] LCRD_RETURN = '0;
 
@@ -146,7 +181,10 @@ module bh_fv_link_tx_sva
       flitv && flit != LCRD_RETURN |-> $past(in_fire));
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !flitv && !flitpend && !req);
+  assert property (@(posedge clk) !rst_n |=> !flitv && !flitpend && !req);
+
+  a_flitpend_credit :
+  assert property (@(posedge clk) disable iff (!live_q) flitpend |-> credits != '0);
 
   // LINKACTIVEREQ
   a_req_rise :
@@ -215,23 +253,25 @@ endmodule
 // Attachment
 // =============================================================================
 bind bh_fv_link_rx bh_fv_link_rx_sva #(
-    .FLIT_W (FLIT_W),
-    .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W)
+    .FLIT_W  (FLIT_W),
+    .DEPTH   (DEPTH),
+    .COUNT_W (COUNT_W),
+    .CHANNELS(CHANNELS)
 ) u_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .partner_req    (partner_req),
     .ack            (ack),
+    .chan_on_q      (chan_on_q),
     .lcrdv          (lcrdv),
     .dropped        (dropped),
-    .pop            (pop),
-    .out_flit       (out_flit),
+    .pop            (pop[0]),
+    .out_flit       (out_flit[0]),
     .partner_credits(partner_credits_q),
     .buffered       (buffered),
     .held           (held_q),
-    .outstanding    (u_rx.outstanding),
-    .lcrdv_pending  (u_rx.lcrdv_q),
+    .outstanding    (outstanding),
+    .lcrdv_pending  (lcrdv_q),
     .tracking       (tracking_q),
     .track_ahead    (track_ahead_q),
     .track_flit     (track_flit_q)

@@ -29,13 +29,18 @@ module tb_fv_link;
   // ===========================================================================
   // Receive link
   // ===========================================================================
-  logic              rx_partner_req = 1'b0;
-  logic              rx_credit_en = 1'b0;
-  logic              rx_flitv = 1'b0;
-  logic [FLIT_W-1:0] rx_flit = '0;
-  logic              rx_flit_is_lcrd = 1'b0;
-  logic              rx_out_ready = 1'b0;
-  logic              rx_track_start = 1'b0;
+  localparam int CHANNELS = 3;
+
+  logic                         rx_partner_req = 1'b0;
+  logic                         rx_credit_en = 1'b0;
+  logic                         rx_chan_on = 1'b1;
+  logic [         CHANNELS-1:0] rx_flitv = '0;
+  logic [CHANNELS*FLIT_W-1:0]   rx_flit = '0;
+  logic [         CHANNELS-1:0] rx_flit_is_lcrd = '0;
+  logic [         CHANNELS-1:0] rx_out_ready = '0;
+  logic                         rx_track_start = 1'b0;
+  int unsigned                  rx_deact_credits = 0;
+  int unsigned                  rx_off_stops = 0;
 
   bh_fv_link_rx #(
       .FLIT_W(FLIT_W),
@@ -44,6 +49,7 @@ module tb_fv_link;
       .clk         (clk),
       .partner_req (rx_partner_req),
       .credit_en   (rx_credit_en),
+      .chan_on     (rx_chan_on),
       .flitv       (rx_flitv),
       .flit        (rx_flit),
       .flit_is_lcrd(rx_flit_is_lcrd),
@@ -51,34 +57,42 @@ module tb_fv_link;
       .track_start (rx_track_start)
   );
 
-  // The partner sends on its own credits and returns them all in DEACTIVATE
+  // The partner sends on its own credits and returns them all in DEACTIVATE.
+  // The second channel is turned on and off only in STOP.
   always @(negedge clk) begin
-    logic has_credit;
-    has_credit = u_rx.partner_credits_q != '0;
     if (!u_rx.rst_n) begin
       rx_partner_req = 1'b0;
-      rx_flitv       = 1'b0;
+      rx_flitv       = '0;
     end else begin
       if (!u_rx.partner_req_q && !u_rx.ack_q && $urandom_range(15) == 0) rx_partner_req = 1'b1;
       else if (u_rx.partner_req_q && u_rx.ack_q && $urandom_range(400) == 0) rx_partner_req = 1'b0;
 
-      if (!rx_partner_req && u_rx.ack_q) begin
-        rx_flitv        = has_credit && $urandom_range(1) == 0;
-        rx_flit_is_lcrd = $urandom_range(2) != 0;
-      end else begin
-        rx_flitv        = has_credit && $urandom_range(3) != 0;
-        rx_flit_is_lcrd = $urandom_range(19) == 0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        logic has_credit;
+        has_credit = u_rx.partner_credits_q[channel] != '0;
+        if (!rx_partner_req && u_rx.ack_q) begin
+          rx_flitv[channel]        = has_credit && $urandom_range(1) == 0;
+          rx_flit_is_lcrd[channel] = $urandom_range(2) != 0;
+        end else begin
+          rx_flitv[channel]        = has_credit && $urandom_range(3) != 0;
+          rx_flit_is_lcrd[channel] = $urandom_range(19) == 0;
+        end
+        rx_flit[channel*FLIT_W+:FLIT_W] = FLIT_W'($urandom);
+        rx_out_ready[channel]           = $urandom_range(3) != 0;
       end
-      rx_flit = FLIT_W'($urandom);
     end
+    if (u_rx.state == LINK_STOP && $urandom_range(7) == 0) rx_chan_on = !rx_chan_on;
     rx_credit_en   = $urandom_range(7) != 0;
-    rx_out_ready   = $urandom_range(3) != 0;
     rx_track_start = $urandom_range(5) == 0;
   end
 
   always @(posedge clk) begin
-    if (u_rx.pop) rx_pops++;
-    if (u_rx.u_ctrl.state_q == LINK_DEACTIVATE && u_rx.u_ctrl.state_d == LINK_STOP) rx_stops++;
+    if (u_rx.pop[0]) rx_pops++;
+    if (u_rx.u_ctrl.state_q == LINK_DEACTIVATE && u_rx.u_ctrl.state_d == LINK_STOP) begin
+      rx_stops++;
+      if (!u_rx.chan_on_q) rx_off_stops++;
+    end
+    if (u_rx.partner_req_q && !u_rx.partner_req && u_rx.lcrdv != '0) rx_deact_credits++;
   end
 
   // ===========================================================================
@@ -110,7 +124,8 @@ module tb_fv_link;
       if (u_tx.req_q && !u_tx.ack_q && $urandom_range(3) == 0) tx_ack = 1'b1;
       else if (!u_tx.req_q && u_tx.ack_q && u_tx.partner_owed_q == '0) tx_ack = 1'b0;
       else tx_ack = u_tx.ack_q;
-      tx_lcrdv = u_tx.req && tx_ack && u_tx.partner_owed_q < 15 && $urandom_range(2) != 0;
+      tx_lcrdv = u_tx.req_q && tx_ack && u_tx.ack_q && u_tx.partner_owed_q < 15
+          && $urandom_range(2) != 0;
     end
 
     if ($urandom_range(299) == 0) tx_deact = !tx_deact;
@@ -170,10 +185,11 @@ module tb_fv_link;
 
   initial begin
     repeat (CYCLES) @(posedge clk);
-    $display("rx pops %0d, rx stops %0d, tx flits %0d, tx returns %0d, arb flits %0d",
-             rx_pops, rx_stops, tx_flits, tx_returns, arb_flits);
-    if (rx_pops < 1000 || rx_stops < 5 || tx_flits < 1000 || tx_returns < 5 || arb_flits < 1000)
-    begin
+    $display("rx pops %0d, rx stops %0d (%0d with a channel off), first DEACTIVATE credits %0d",
+             rx_pops, rx_stops, rx_off_stops, rx_deact_credits);
+    $display("tx flits %0d, tx returns %0d, arb flits %0d", tx_flits, tx_returns, arb_flits);
+    if (rx_pops < 1000 || rx_stops < 5 || rx_off_stops < 1 || rx_deact_credits < 3
+        || tx_flits < 1000 || tx_returns < 5 || arb_flits < 1000) begin
       $error("stimulus did not reach every case");
     end else begin
       $display("TEST PASSED");
