@@ -80,13 +80,22 @@ domain. Section 13 gives what a reset does.
 
 Each channel of both ports has FLITPEND, FLITV, FLIT and LCRDV signals.
 A flit is transferred in a cycle in which FLITV is high. RX names a channel
-that the slice receives and TX one that it sends.
+that the slice receives and TX one that it sends. Every output of the slice is
+driven straight from a register, so no input reaches an output in the same
+cycle.
 
 2.1 Requester port
 ------------------
 
 The requester port faces the mesh. RN-Fs, I/O-coherent requesters and
-forwarding peers reach the slice through it.
+forwarding peers reach the slice through it. It has two RSP channels of equal
+standing, RXRSP0 and RXRSP1. Any RSP opcode may arrive on either channel and the
+sender picks the channel. No order holds between the two channels, as none
+holds among the RSP flits of one channel. A sender must not leave an RSP flit
+waiting for one channel while the other holds a credit. Section 4.4 describes
+how RXRSP1 is turned off for a partner with one RSP channel.
+
+The signals of the requester port are listed below.
 
 =================  ===  =====  ==========================================
 Signal             Dir  Width  Description
@@ -95,16 +104,20 @@ rx_linkactivereq   in   1      partner requests the RX link
 rx_linkactiveack   out  1      slice acknowledges the RX link
 tx_linkactivereq   out  1      slice requests the TX link
 tx_linkactiveack   in   1      partner acknowledges the TX link
-txsactive          out  1      high whenever the slice is out of reset
+txsactive          out  1      high while the slice is out of reset (section 13)
 rxsactive          in   1      ignored
 rxreq_flitpend     in   1      ignored
 rxreq_flitv        in   1      request flit valid
 rxreq_flit         in   128    REQ flit
 rxreq_lcrdv        out  1      one REQ link credit
-rxrsp_flitpend     in   1      ignored
-rxrsp_flitv        in   1      response flit valid
-rxrsp_flit         in   59     RSP flit
-rxrsp_lcrdv        out  1      one RSP link credit
+rxrsp0_flitpend    in   1      ignored
+rxrsp0_flitv       in   1      response flit valid
+rxrsp0_flit        in   59     RSP flit
+rxrsp0_lcrdv       out  1      one RXRSP0 link credit
+rxrsp1_flitpend    in   1      ignored
+rxrsp1_flitv       in   1      response flit valid
+rxrsp1_flit        in   59     RSP flit
+rxrsp1_lcrdv       out  1      one RXRSP1 link credit, never while it is off
 rxdat_flitpend     in   1      ignored
 rxdat_flitv        in   1      data flit valid
 rxdat_flit         in   387    DAT flit
@@ -126,7 +139,7 @@ txsnp_lcrdv        in   1      one SNP link credit from the partner
 2.2 Memory port
 ---------------
 
-The memory port faces the SN-F.
+The memory port faces the SN-F. Its signals are listed below.
 
 =====================  ===  =====  ==========================================
 Signal                 Dir  Width  Description
@@ -135,7 +148,7 @@ mem_rx_linkactivereq   in   1      SN-F requests the RX link
 mem_rx_linkactiveack   out  1      slice acknowledges the RX link
 mem_tx_linkactivereq   out  1      slice requests the TX link
 mem_tx_linkactiveack   in   1      SN-F acknowledges the TX link
-mem_txsactive          out  1      high whenever the slice is out of reset
+mem_txsactive          out  1      high while the slice is out of reset (section 13)
 mem_rxsactive          in   1      ignored
 mem_txreq_flitpend     out  1      high in the cycle before every flitv
 mem_txreq_flitv        out  1      request flit valid
@@ -159,6 +172,7 @@ mem_rxdat_lcrdv        out  1      one DAT link credit
 ---------------------
 
 Registers are reached over APB with a 12-bit byte address and 32-bit data.
+The signals are listed below.
 
 =========  ===  =====  =====================================================
 Signal     Dir  Width  Description
@@ -459,20 +473,22 @@ one-cycle LCRDV pulse when it has room.
 * Partners must return each credit no later than 8 cycles after the flit that
   used it arrives, and the slice then sends one flit per cycle on every TX
   channel.
-* The slice raises FLITPEND in the cycle before every FLITV of a TX channel, and
-  may leave it high. RX FLITPEND is ignored.
+* FLITPEND of a TX channel is high in every cycle in which the TX link is in
+  RUN or DEACTIVATE and the channel holds at least one credit. It is therefore
+  high in the cycle before every FLITV, and it can be high with no flit
+  following. RX FLITPEND is ignored.
 * RSP and DAT flits on RX always drain. Their credits return within a few cycles
   and do not wait on any transaction.
 
 The RX buffer depths are listed below.
 
-=====================  =====
-RX channel             Depth
-=====================  =====
-rxreq                  15
-rxrsp, rxdat           8
-mem_rxrsp, mem_rxdat   8
-=====================  =====
+=============================  =====
+RX channel                     Depth
+=============================  =====
+rxreq                          15
+rxrsp0, rxrsp1, rxdat          8
+mem_rxrsp, mem_rxdat           8
+=============================  =====
 
 4.2 Link activation
 -------------------
@@ -497,8 +513,10 @@ The TX links of the slice behave as follows.
 * Setting CTRL.REQ_TX_DEACT (or CTRL.MEM_TX_DEACT) deactivates the TX link of
   that port. The slice stops taking new flits, sends any flit already in its
   output register, drops LINKACTIVEREQ, and then sends one LCrdReturn flit for
-  every credit it holds or receives on every TX channel. The link reaches STOP
-  when the partner drops LINKACTIVEACK.
+  every credit it holds or receives on every TX channel. A credit that the
+  partner gives in the first cycle with LINKACTIVEREQ low is counted and
+  returned like the others. The link reaches STOP when the partner drops
+  LINKACTIVEACK.
 * Pending traffic is held while the link is down. Clearing the bit raises
   LINKACTIVEREQ again and traffic resumes in RUN.
 * A request to deactivate during ACTIVATE takes effect once RUN is reached,
@@ -512,15 +530,21 @@ The RX links of the slice follow the partner as follows.
   first LCRDV follows one cycle after LINKACTIVEACK.
 * When the partner drops LINKACTIVEREQ, the slice stops granting credits
   (DEACTIVATE), still accepts flits for credits already granted, and counts the
-  credits that come back in LCrdReturn flits. It drops LINKACTIVEACK once the
-  partner holds no credit (STOP). No LCRDV is given in a cycle in which the
-  partner's LINKACTIVEREQ is low.
+  credits that come back in LCrdReturn flits. Because LCRDV comes from a
+  register, the slice sees the request fall one cycle late. It gives no LCRDV
+  from the cycle after the first cycle in which the request is low. An LCRDV
+  in that first cycle is a credit like any other, and the partner must count
+  it and return it with the rest.
+* The slice drops LINKACTIVEACK (STOP) once every credit granted on every RX
+  channel of the port has come back. It falls in the second cycle after the
+  later of the first cycle with the request low and the cycle that carries
+  the last LCrdReturn flit.
 * LCrdReturn flits are consumed by the link layer and go no further. Only their
   opcode is meaningful, and DataCheck is not checked on them.
 
-The txsactive and mem_txsactive outputs are high whenever the slice is out of
-reset, and rxsactive and mem_rxsactive are ignored. STATUS shows the state of all four
-links (section 12).
+The txsactive and mem_txsactive outputs are high while the slice is out of
+reset (section 13), and rxsactive and mem_rxsactive are ignored. STATUS shows
+the state of all four links (section 12).
 
 4.3 Request credits after reset
 -------------------------------
@@ -529,8 +553,25 @@ After reset the snoop filter clears one set per bank per cycle, which takes
 SF_SETS/SF_BANKS cycles (1,024 at full size, 64 at reduced size). No credit is
 given on RXREQ before the clear ends. The first RXREQ credit follows within 16
 cycles of the end of the clear when the RX link is in RUN. STATUS.SF_READY shows
-that the clear has ended. Credits on RXRSP, RXDAT and the memory RX channels
-are not held back.
+that the clear has ended. Credits on RXRSP0, RXRSP1, RXDAT and the memory RX
+channels are not held back.
+
+4.4 Second response channel
+---------------------------
+
+RXRSP1 runs beside RXRSP0 under the one RX LINKACTIVE pair of the requester
+port, with its own buffer and up to 8 credits. A partner with one RSP channel
+needs CTRL.RXRSP1_EN cleared. While RXRSP1 is off, the slice grants no credit
+on it and does not wait for its credits at deactivation. A flit that arrives
+on it is a flit with no credit outstanding, and it is dropped and logged
+(ERR_LINK_PROTOCOL).
+
+The slice takes CTRL.RXRSP1_EN in every cycle in which the requester port's
+RX link is in STOP, and keeps the value of the last STOP cycle until the link
+is next in STOP. The bit must therefore be written while STATUS.REQ_RX_STATE
+reads STOP and before the partner raises LINKACTIVEREQ. A write in any other
+state takes effect at the next STOP, so the channel never changes while a
+credit is out on it. CTRL.RXRSP1_EN is 1 after reset.
 
 5 Transactions
 ==============
@@ -1584,7 +1625,9 @@ The data errors behave as follows.
 
 The registers sit on APB at the offsets below. Every access completes with
 pready high in its access phase, except that an access whose setup phase fell
-in reset gets one wait state. An access to an offset not listed returns
+in reset gets one wait state. The address is decoded and the read data is
+registered in the setup phase, so prdata, pready and pslverr all come from
+registers. An access to an offset not listed returns
 pslverr high with pready, reads zero and writes nothing. A write to a read-only
 register is ignored without an error. Bits not listed read zero.
 
@@ -1596,7 +1639,7 @@ Offset      Register      Access  Reset         Content
 0x008       CONFIG0       RO      parameters    sizes, see below
 0x00C       CONFIG1       RO      parameters    filter geometry, see below
 0x010       NODE_ID       RO      straps        node_id and snf_node_id
-0x020       CTRL          RW      0x00000003    transfer and link controls
+0x020       CTRL          RW      0x00000007    transfer and link controls
 0x024       AGING         RW      0x00000100    retry aging threshold
 0x028       STATUS        RO      0x00000000    filter and link state
 0x030       ERR_INFO      RO      0x00000000    first logged error
@@ -1627,6 +1670,7 @@ NODE_ID       [6:0]    NODE_ID        RO      strap      node_id
 NODE_ID       [14:8]   SNF_NODE_ID    RO      strap      snf_node_id
 CTRL          [0]      DMT_EN         RW      1          memory reads use DMT
 CTRL          [1]      DCT_EN         RW      1          forwarding snoops are used
+CTRL          [2]      RXRSP1_EN      RW      1          RXRSP1 grants credits, taken in STOP (4.4)
 CTRL          [4]      REQ_TX_DEACT   RW      0          deactivate the requester port TX link
 CTRL          [5]      MEM_TX_DEACT   RW      0          deactivate the memory port TX link
 AGING         [15:0]   THRESHOLD      RW      256        age at which a retry record is served first
@@ -1655,12 +1699,26 @@ size. CONFIG1 reads 0x04101000 and 0x01100040.
 ----------------------------
 
 Every error event increments ERR_COUNT and sets bit t of IRQ_STATUS for its type
-t. When ERR_INFO.VALID is 0 the event is captured in ERR_INFO and ERR_ADDR and
-VALID is set. When VALID is 1 only OVERFLOW is set. When several events come in
-one cycle, each is counted, the one with the lowest type is captured, and
-OVERFLOW is set. Writing 1 to ERR_CLEAR bit 0 clears ERR_INFO, ERR_ADDR_LO,
-ERR_ADDR_HI and ERR_COUNT. An event in the same cycle as the clear is logged
-after it.
+t. ERR_COUNT saturates at 0xFFFF. When ERR_INFO.VALID is 0 the event is
+captured in ERR_INFO and ERR_ADDR and VALID is set. When VALID is 1 only
+OVERFLOW is set.
+
+Several events can come in one cycle, from one unit or from several. Each is
+counted, every one of their type bits is set in IRQ_STATUS, the one with the
+lowest type is captured, and OVERFLOW is set. Between events of equal type the
+unit listed first below is captured: requester link, memory link, admission,
+tracker, snoop engine, data path.
+
+Every dropped flit and every excess credit is an event of its own. The
+requester port can therefore report up to seven events in one cycle (four RX
+and three TX channels), and the memory port up to four. When a link port's
+event is captured, SOURCE and ERR_ADDR come from the first flit dropped in
+that cycle in RXREQ, RXRSP0, RXRSP1, RXDAT order (RSP before DAT on the memory
+port), and they are 0 when only excess credits came. Admission raises at most
+one event per cycle, because it takes at most one request per cycle.
+
+Writing 1 to ERR_CLEAR bit 0 clears ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI and
+ERR_COUNT. An event in the same cycle as the clear is logged after it.
 
 Writing 1 to a bit of IRQ_STATUS clears it, and a set in the same cycle wins.
 The irq output follows the OR of IRQ_STATUS AND IRQ_ENABLE with at most one
@@ -1668,7 +1726,8 @@ cycle of delay. Bits of IRQ_STATUS for types that do not exist are never set.
 
 Changes to CTRL.DMT_EN and CTRL.DCT_EN apply to requests that reach their
 decision (cycle 4) after the write. A change of AGING.THRESHOLD applies from the
-next cycle.
+next cycle. CTRL.RXRSP1_EN is taken only while the requester port's RX link is
+in STOP (section 4.4).
 
 13 Reset
 ========
@@ -1679,13 +1738,22 @@ entry of the slice, and returns every register to its reset value. Nothing
 survives in the slice. The reset is therefore a reset of the slice together with
 the link layers of its partners.
 
-While rst_n is low, every LCRDV, LINKACTIVEACK, LINKACTIVEREQ, FLITV, FLITPEND,
-TXSACTIVE, pready, pslverr and irq output is low, and every flit and APB access
-presented is ignored. No port accepts a transfer while the logic behind it is in
-reset. In the first cycle after rst_n rises the APB port accepts an access and
-every link is in STOP. The slice raises TX LINKACTIVEREQ on both ports in the
-next cycle and answers an RX LINKACTIVEREQ as in section 4.2. RXREQ credits wait
-for the filter clear (section 4.3).
+Every output comes from a register (section 2). The LCRDV, LINKACTIVEACK,
+LINKACTIVEREQ, FLITV, FLITPEND, TXSACTIVE, pready, pslverr and irq outputs fall
+at the first rising edge of clk that samples rst_n low, and prdata reads zero
+from that edge. They stay low while rst_n stays low. In the cycle in which
+rst_n first goes low they can still show the values of the cycle before. A flit or APB access presented in a cycle whose closing edge
+samples rst_n low is ignored, and an APB write that completes in such a cycle
+has no effect. No port accepts a transfer while the logic behind it is in
+reset.
+
+The first cycle after reset is the first cycle whose closing edge samples
+rst_n high. In it every link is in STOP and every output is still low. The APB
+port accepts an access whose setup phase falls in it, and a flit presented in
+it finds no credit outstanding, so it is dropped and logged (ERR_LINK_PROTOCOL).
+TXSACTIVE and TX LINKACTIVEREQ on both ports rise in the next cycle. An RX
+LINKACTIVEREQ is answered as in section 4.2. RXREQ credits wait for the filter
+clear (section 4.3).
 
 The partners must meet the following contract.
 

@@ -29,7 +29,7 @@
  * ============================================================================= */
 #define BH_HNF_ID_VALUE                0x42484E46u
 #define BH_HNF_VERSION_VALUE           0x00010000u
-#define BH_HNF_CTRL_RESET              0x00000003u
+#define BH_HNF_CTRL_RESET              0x00000007u
 #define BH_HNF_AGING_RESET             0x00000100u
 #define BH_HNF_STATUS_RESET            0x00000000u
 #define BH_HNF_ERR_INFO_RESET          0x00000000u
@@ -78,6 +78,8 @@
 #define BH_HNF_CTRL_DMT_EN_MASK          0x00000001u
 #define BH_HNF_CTRL_DCT_EN_SHIFT         1u
 #define BH_HNF_CTRL_DCT_EN_MASK          0x00000002u
+#define BH_HNF_CTRL_RXRSP1_EN_SHIFT      2u
+#define BH_HNF_CTRL_RXRSP1_EN_MASK       0x00000004u
 #define BH_HNF_CTRL_REQ_TX_DEACT_SHIFT   4u
 #define BH_HNF_CTRL_REQ_TX_DEACT_MASK    0x00000010u
 #define BH_HNF_CTRL_MEM_TX_DEACT_SHIFT   5u
