@@ -20,7 +20,9 @@ module bh_link_chk
     input logic              lcrdv,
     input logic              stream_valid,
     input logic              stream_ready,
-    input logic [FLIT_W-1:0] stream_flit
+    input logic [FLIT_W-1:0] stream_flit,
+    input logic              chan_on,
+    input logic              link_stop
 );
 
   localparam int COUNT_W = LCRD_W + 1;
@@ -100,6 +102,13 @@ module bh_link_chk
 
     a_reset_quiet :
     assert property (@(posedge clk) !rst_n |=> !lcrdv && !linkactiveack);
+
+    // A channel that is off gives no credit, and it turns on or off only in STOP
+    a_off_no_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) !chan_on |-> !lcrdv && credits == '0);
+
+    a_on_in_stop :
+    assert property (@(posedge clk) disable iff (!rst_n) chan_on != $past(chan_on) |-> $past(link_stop));
   end
 
   // verilog_format: on
@@ -121,7 +130,9 @@ bind bh_link_req bh_link_chk #(
     .lcrdv        (rxreq_lcrdv),
     .stream_valid (rxreq.valid),
     .stream_ready (rxreq.ready),
-    .stream_flit  (rxreq.flit)
+    .stream_flit  (rxreq.flit),
+    .chan_on      (1'b1),
+    .link_stop    (rx_state == bh_pkg::LINK_STOP)
 );
 
 bind bh_link_req bh_link_chk #(
@@ -137,7 +148,9 @@ bind bh_link_req bh_link_chk #(
     .lcrdv        (rxrsp0_lcrdv),
     .stream_valid (rxrsp0.valid),
     .stream_ready (rxrsp0.ready),
-    .stream_flit  (rxrsp0.flit)
+    .stream_flit  (rxrsp0.flit),
+    .chan_on      (1'b1),
+    .link_stop    (rx_state == bh_pkg::LINK_STOP)
 );
 
 bind bh_link_req bh_link_chk #(
@@ -153,7 +166,9 @@ bind bh_link_req bh_link_chk #(
     .lcrdv        (rxrsp1_lcrdv),
     .stream_valid (rxrsp1.valid),
     .stream_ready (rxrsp1.ready),
-    .stream_flit  (rxrsp1.flit)
+    .stream_flit  (rxrsp1.flit),
+    .chan_on      (rxrsp1_on_q),
+    .link_stop    (rx_state == bh_pkg::LINK_STOP)
 );
 
 bind bh_link_req bh_link_chk #(
@@ -169,7 +184,9 @@ bind bh_link_req bh_link_chk #(
     .lcrdv        (rxdat_lcrdv),
     .stream_valid (rxdat.valid),
     .stream_ready (rxdat.ready),
-    .stream_flit  (rxdat.flit)
+    .stream_flit  (rxdat.flit),
+    .chan_on      (1'b1),
+    .link_stop    (rx_state == bh_pkg::LINK_STOP)
 );
 
 bind bh_link_req bh_link_chk #(
@@ -185,7 +202,9 @@ bind bh_link_req bh_link_chk #(
     .lcrdv        (txrsp_lcrdv),
     .stream_valid (txrsp.valid),
     .stream_ready (txrsp.ready),
-    .stream_flit  (txrsp.flit)
+    .stream_flit  (txrsp.flit),
+    .chan_on      (1'b1),
+    .link_stop    (1'b0)
 );
 
 bind bh_link_req bh_link_chk #(
@@ -201,7 +220,9 @@ bind bh_link_req bh_link_chk #(
     .lcrdv        (txdat_lcrdv),
     .stream_valid (txdat.valid),
     .stream_ready (txdat.ready),
-    .stream_flit  (txdat.flit)
+    .stream_flit  (txdat.flit),
+    .chan_on      (1'b1),
+    .link_stop    (1'b0)
 );
 
 bind bh_link_req bh_link_chk #(
@@ -217,7 +238,9 @@ bind bh_link_req bh_link_chk #(
     .lcrdv        (txsnp_lcrdv),
     .stream_valid (txsnp.valid),
     .stream_ready (txsnp.ready),
-    .stream_flit  (txsnp.flit)
+    .stream_flit  (txsnp.flit),
+    .chan_on      (1'b1),
+    .link_stop    (1'b0)
 );
 
 bind bh_link_mem bh_link_chk #(
@@ -233,7 +256,9 @@ bind bh_link_mem bh_link_chk #(
     .lcrdv        (txreq_lcrdv),
     .stream_valid (txreq.valid),
     .stream_ready (txreq.ready),
-    .stream_flit  (txreq.flit)
+    .stream_flit  (txreq.flit),
+    .chan_on      (1'b1),
+    .link_stop    (1'b0)
 );
 
 bind bh_link_mem bh_link_chk #(
@@ -249,7 +274,9 @@ bind bh_link_mem bh_link_chk #(
     .lcrdv        (txdat_lcrdv),
     .stream_valid (txdat.valid),
     .stream_ready (txdat.ready),
-    .stream_flit  (txdat.flit)
+    .stream_flit  (txdat.flit),
+    .chan_on      (1'b1),
+    .link_stop    (1'b0)
 );
 
 bind bh_link_mem bh_link_chk #(
@@ -265,7 +292,9 @@ bind bh_link_mem bh_link_chk #(
     .lcrdv        (rxrsp_lcrdv),
     .stream_valid (rxrsp.valid),
     .stream_ready (rxrsp.ready),
-    .stream_flit  (rxrsp.flit)
+    .stream_flit  (rxrsp.flit),
+    .chan_on      (1'b1),
+    .link_stop    (rx_state == bh_pkg::LINK_STOP)
 );
 
 bind bh_link_mem bh_link_chk #(
@@ -281,5 +310,7 @@ bind bh_link_mem bh_link_chk #(
     .lcrdv        (rxdat_lcrdv),
     .stream_valid (rxdat.valid),
     .stream_ready (rxdat.ready),
-    .stream_flit  (rxdat.flit)
+    .stream_flit  (rxdat.flit),
+    .chan_on      (1'b1),
+    .link_stop    (rx_state == bh_pkg::LINK_STOP)
 );
