@@ -228,7 +228,7 @@ module bh_link_mem
       err_valid_q <= 1'b0;
       err_count_q <= '0;
     end else begin
-      err_valid_q <= err_count_d != '0;
+      err_valid_q <= rxrsp_dropped || rxdat_dropped || txreq_excess || txdat_excess;
       err_count_q <= err_count_d;
     end
   end

@@ -338,7 +338,8 @@ module bh_link_req
       err_valid_q <= 1'b0;
       err_count_q <= '0;
     end else begin
-      err_valid_q <= err_count_d != '0;
+      err_valid_q <= rxreq_dropped || rxrsp0_dropped || rxrsp1_dropped || rxdat_dropped
+          || txrsp_excess || txdat_excess || txsnp_excess;
       err_count_q <= err_count_d;
     end
   end

@@ -32,7 +32,6 @@ module bh_link_tx
   localparam logic [FLIT_W-1:0] LCRD_RETURN_FLIT = '0;
 
   logic [LCRD_W-1:0] credits;
-  logic [LCRD_W-1:0] credits_d;
   logic              credit_in;
   logic              has_credit;
   logic              send_flit;
@@ -54,13 +53,11 @@ module bh_link_tx
   assign excess_credit = lcrdv && (credits == LCRD_W'(MAX_LCRD));
   assign credit_in     = lcrdv && !excess_credit;
 
-  assign credits_d     = credits + LCRD_W'(credit_in) - LCRD_W'(send_flit || send_lcrd);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits <= '0;
     end else begin
-      credits <= credits_d;
+      credits <= credits + LCRD_W'(credit_in) - LCRD_W'(send_flit || send_lcrd);
     end
   end
 
@@ -68,14 +65,15 @@ module bh_link_tx
   // Output register
   // ---------------------------------------------------------------------------
   // FLITPEND is registered, so it cannot wait for the unit's valid. It is
-  // high in every cycle that starts with a credit in a state that can send.
+  // high in every cycle that starts with a credit in a state that can send,
+  // that is when a credit arrives or one is left after this cycle's flit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flitv_q    <= 1'b0;
       flitpend_q <= 1'b0;
     end else begin
       flitv_q    <= send_flit || send_lcrd;
-      flitpend_q <= pend_en && (credits_d != '0);
+      flitpend_q <= pend_en && (credit_in || credits > LCRD_W'(send_flit || send_lcrd));
     end
   end
 
