@@ -176,10 +176,11 @@ module bh_fv_link_tx
   a_reset_quiet :
   assert property (@(posedge clk) !(reset_count_q == 2'd1) || (!flitv && !flitpend && !req));
 
-  // FLITPEND is high only in a cycle that starts with a credit and can send
-  a_flitpend_credit :
+  // FLITPEND is high exactly in the cycles that start with a credit in RUN or
+  // DEACTIVATE
+  a_flitpend_exact :
   assert property (@(posedge clk)
-      !rst_n || !flitpend || (u_tx.credits != '0 && (take_en || return_en || state == LINK_RUN)));
+      !rst_n || flitpend == (u_tx.credits != '0 && (state == LINK_RUN || state == LINK_DEACTIVATE)));
 
   // ===========================================================================
   // LINKACTIVEREQ

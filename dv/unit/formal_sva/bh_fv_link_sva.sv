@@ -126,7 +126,8 @@ module bh_fv_link_tx_sva
     input logic [ FLIT_W-1:0] in_flit,
     input logic               excess_credit,
     input logic [ LCRD_W-1:0] credits,
-    input logic [COUNT_W-1:0] partner_owed
+    input logic [COUNT_W-1:0] partner_owed,
+    input logic               can_send
 );
 
   // Checks start two cycles after the harness reset has been applied, so that
@@ -183,8 +184,9 @@ module bh_fv_link_tx_sva
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !flitv && !flitpend && !req);
 
-  a_flitpend_credit :
-  assert property (@(posedge clk) disable iff (!live_q) flitpend |-> credits != '0);
+  a_flitpend_exact :
+  assert property (@(posedge clk) disable iff (!live_q)
+      flitpend == (credits != '0 && can_send));
 
   // LINKACTIVEREQ
   a_req_rise :
@@ -292,7 +294,8 @@ bind bh_fv_link_tx bh_fv_link_tx_sva #(
     .in_flit      (in_flit),
     .excess_credit(excess_credit),
     .credits      (u_tx.credits),
-    .partner_owed (partner_owed_q)
+    .partner_owed (partner_owed_q),
+    .can_send     (state == LINK_RUN || state == LINK_DEACTIVATE)
 );
 
 bind bh_fv_rsp_arb bh_fv_rsp_arb_sva u_sva (
