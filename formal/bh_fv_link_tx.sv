@@ -180,7 +180,8 @@ module bh_fv_link_tx
   // DEACTIVATE
   a_flitpend_exact :
   assert property (@(posedge clk)
-      !rst_n || flitpend == (u_tx.credits != '0 && (state == LINK_RUN || state == LINK_DEACTIVATE)));
+      !rst_n
+      || flitpend == (u_tx.credits != '0 && (state == LINK_RUN || state == LINK_DEACTIVATE)));
 
   // ===========================================================================
   // LINKACTIVEREQ

@@ -108,7 +108,8 @@ module bh_link_chk
     assert property (@(posedge clk) disable iff (!rst_n) !chan_on |-> !lcrdv && credits == '0);
 
     a_on_in_stop :
-    assert property (@(posedge clk) disable iff (!rst_n) chan_on != $past(chan_on) |-> $past(link_stop));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chan_on != $past(chan_on) |-> $past(link_stop));
   end
 
   // verilog_format: on

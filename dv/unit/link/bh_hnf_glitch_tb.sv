@@ -440,8 +440,9 @@ module bh_hnf_glitch_tb;
     rst_n <= 1'b1;
     run_phase(CYCLES / 2);
 
-    $display("glitch checks %0d, cycles with an output change %0d, TX flits %0d, irq %0d, pready %0d",
-             glitch_checks, pin_changes, tx_flits, irq_cycles, pready_cycles);
+    $display("glitch checks %0d, cycles with an output change %0d, TX flits %0d", glitch_checks,
+             pin_changes, tx_flits);
+    $display("cycles with irq %0d, with pready %0d", irq_cycles, pready_cycles);
     if (glitch_checks < CYCLES / 2 || pin_changes < CYCLES / 20 || tx_flits < 50
         || irq_cycles < 20 || pready_cycles < 50) begin
       fail("stimulus too thin");

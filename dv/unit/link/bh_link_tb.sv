@@ -1216,7 +1216,8 @@ module bh_link_tb;
     wait (rx_state == LINK_STOP && mem_rx_state == LINK_STOP);
     @(posedge clk);
     if (deact_credits - start_count != (rsp1_on ? 6 : 5)) begin
-      fail($sformatf("%s: %0d credits in the first DEACTIVATE cycle", name, deact_credits - start_count));
+      fail($sformatf("%s: %0d credits in the first DEACTIVATE cycle", name,
+                     deact_credits - start_count));
     end
     if (rx_ack || mem_rx_ack) begin
       fail($sformatf("%s: LINKACTIVEACK high in STOP", name));

@@ -587,7 +587,8 @@ module bh_regs_tb
     post_events(2, 7, err_type_bit(1'b1, ERR_BAD_REQUEST) | err_type_bit(1'b1, ERR_NO_GRANT));
     post_events(3, 7, err_type_bit(1'b1, ERR_UNKNOWN_DBID) | err_type_bit(1'b1, ERR_MEM_WRITE));
     post_events(4, 7, err_type_bit(1'b1, ERR_UNKNOWN_DBID));
-    post_events(5, 7, err_type_bit(1'b1, ERR_REQ_DATA_CHECK) | err_type_bit(1'b1, ERR_MEM_DATA_CHECK));
+    post_events(5, 7,
+                err_type_bit(1'b1, ERR_REQ_DATA_CHECK) | err_type_bit(1'b1, ERR_MEM_DATA_CHECK));
     @(posedge clk);
     end_events();
     repeat (2) @(posedge clk);
@@ -611,7 +612,8 @@ module bh_regs_tb
               if ($urandom_range(3) == 0) begin
                 post_event(source, err_type_e'($urandom_range(9, 1)));
               end else if ($urandom_range(7) == 0) begin
-                post_events(source, $urandom_range(7, 2), ERR_TYPES'($urandom()) & 16'h03FE | 16'h0200);
+                post_events(source, $urandom_range(7, 2),
+                            ERR_TYPES'($urandom()) & 16'h03FE | 16'h0200);
               end else begin
                 drive_valid[source] <= 1'b0;
               end
