@@ -537,8 +537,8 @@ The RX links of the slice follow the partner as follows.
   it and return it with the rest.
 * The slice drops LINKACTIVEACK (STOP) once every credit granted on every RX
   channel of the port has come back. It falls in the second cycle after the
-  later of the first cycle with the request low and the cycle that carries
-  the last LCrdReturn flit.
+  later of the first cycle with the request low and the cycle of the last
+  flit that spends a credit, whether an LCrdReturn flit or another.
 * LCrdReturn flits are consumed by the link layer and go no further. Only their
   opcode is meaningful, and DataCheck is not checked on them.
 
