@@ -621,6 +621,47 @@ module bh_link_tb;
     end
   end
 
+  // LINKACTIVEACK falls in the second cycle after the later of the first
+  // cycle with the request low and the last flit that spends a credit
+  int ack_checks = 0;
+
+  task automatic check_ack_fall(input string name, input logic req, input logic req_q,
+                                input logic ack, input logic ack_q, input logic any_flit,
+                                inout int low_cycle, inout int flit_cycle);
+    if (req_q && !req) begin
+      low_cycle = cycle;
+    end
+    if (!req && any_flit) begin
+      flit_cycle = cycle;
+    end
+    if (ack_q && !ack) begin
+      ack_checks++;
+      if (cycle != ((low_cycle > flit_cycle) ? low_cycle : flit_cycle) + 2) begin
+        fail($sformatf("%s LINKACTIVEACK fell at %0d, request low at %0d, last flit at %0d", name,
+                       cycle, low_cycle, flit_cycle));
+      end
+    end
+  endtask
+
+  logic rx_ack_q = 1'b0;
+  logic mem_rx_ack_q = 1'b0;
+  int   req_low_cycle = 0;
+  int   req_flit_cycle = 0;
+  int   mem_low_cycle = 0;
+  int   mem_flit_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !reset_sampled) begin
+      check_ack_fall("requester port", rx_req, rx_req_q, rx_ack, rx_ack_q,
+                     rxreq_flitv || rxrsp_flitv || rxrsp1_flitv || rxdat_flitv, req_low_cycle,
+                     req_flit_cycle);
+      check_ack_fall("memory port", mem_rx_req, mem_rx_req_q, mem_rx_ack, mem_rx_ack_q,
+                     mem_rxrsp_flitv || mem_rxdat_flitv, mem_low_cycle, mem_flit_cycle);
+    end
+    rx_ack_q     <= rx_ack;
+    mem_rx_ack_q <= mem_rx_ack;
+  end
+
   int                       err_req_count;
   int                       err_mem_count;
   int                       err_req_last;
@@ -1467,6 +1508,10 @@ module bh_link_tb;
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
 
+    if ((test_name == "deactivate" || test_name == "deact_inflight" || test_name == "rsp1_off")
+        && ack_checks < 2) begin
+      fail($sformatf("only %0d LINKACTIVEACK falls checked", ack_checks));
+    end
     if (test_name != "no_credit" && test_name != "excess_credit" && test_name != "reset"
         && test_name != "rsp1_off" && test_name != "error_burst"
         && (err_req_count != 0 || err_mem_count != 0)) begin
