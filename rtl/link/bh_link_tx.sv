@@ -13,6 +13,7 @@ module bh_link_tx
     // Link control
     input  logic              take_en,
     input  logic              return_en,
+    input  logic              pend_en,
 
     // Stream from the unit
     input  logic              in_valid,
@@ -36,6 +37,7 @@ module bh_link_tx
   logic              send_flit;
   logic              send_lcrd;
   logic              flitv_q;
+  logic              flitpend_q;
   logic [FLIT_W-1:0] flit_q;
 
   assign has_credit    = (credits != '0);
@@ -62,11 +64,16 @@ module bh_link_tx
   // ---------------------------------------------------------------------------
   // Output register
   // ---------------------------------------------------------------------------
+  // FLITPEND is registered, so it cannot wait for the unit's valid. It is
+  // high in every cycle that starts with a credit in a state that can send,
+  // that is when a credit arrives or one is left after this cycle's flit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flitv_q <= 1'b0;
+      flitv_q    <= 1'b0;
+      flitpend_q <= 1'b0;
     end else begin
-      flitv_q <= send_flit || send_lcrd;
+      flitv_q    <= send_flit || send_lcrd;
+      flitpend_q <= pend_en && (credit_in || credits > LCRD_W'(send_flit || send_lcrd));
     end
   end
 
@@ -78,9 +85,8 @@ module bh_link_tx
     end
   end
 
-  // FLITPEND covers every cycle that can load the output register
-  assign flitpend = rst_n && ((take_en && in_valid) || send_lcrd);
-  assign flitv    = flitv_q && rst_n;
+  assign flitpend = flitpend_q;
+  assign flitv    = flitv_q;
   assign flit     = flit_q;
 
 endmodule
