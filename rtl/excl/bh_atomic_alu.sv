@@ -238,7 +238,7 @@ module bh_atomic_alu
   end
 
   // ===========================================================================
-  // Stage 2: operation and line merge
+  // Stage 2: operation
   // ===========================================================================
 
   // Arithmetic
@@ -271,7 +271,45 @@ module bh_atomic_alu
     endcase
   end
 
-  // Line merge
+  // Stage 2 registers
+  // The merge into the 512-bit line has a stage of its own, because the
+  // 64-bit add and compare leave no room for its fan-out at full size.
+  logic                          s2_valid;
+  logic     [         TAG_W-1:0] s2_tag;
+  logic                          s2_compare;
+  logic     [GRANULE_BYTE_W-1:0] s2_endian_swap;
+  granule_t                      s2_granule_result;
+  block_t                        s2_compare_result;
+  line_t                         s2_old_line;
+  logic     [    LINE_BYTES-1:0] s2_lane_mask;
+  logic     [      GRANULES-1:0] s2_new_poison;
+  logic     [      GRANULES-1:0] s2_old_value_poison;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_tag              <= s1_tag;
+      s2_compare          <= (s1_select == SELECT_COMPARE);
+      s2_endian_swap      <= s1_endian_swap;
+      s2_granule_result   <= granule_result;
+      s2_compare_result   <= s1_compare_result;
+      s2_old_line         <= s1_old_line;
+      s2_lane_mask        <= s1_lane_mask;
+      s2_new_poison       <= s1_new_poison;
+      s2_old_value_poison <= s1_old_value_poison;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: line merge
+  // ===========================================================================
   granule_t granule_ordered;
   block_t   lane_source;
   line_t    new_line;
@@ -279,13 +317,12 @@ module bh_atomic_alu
 
   always_comb begin
     for (int j = 0; j < GRANULE_BYTES; j++) begin
-      granule_ordered[j] = granule_result[GRANULE_BYTE_W'(j)^s1_endian_swap];
+      granule_ordered[j] = s2_granule_result[GRANULE_BYTE_W'(j)^s2_endian_swap];
     end
-    lane_source = (s1_select == SELECT_COMPARE) ? s1_compare_result
-        : {BLOCK_GRANULES{granule_ordered}};
+    lane_source = s2_compare ? s2_compare_result : {BLOCK_GRANULES{granule_ordered}};
     for (int i = 0; i < LINE_BYTES; i++) begin
-      new_line[i]  = s1_lane_mask[i] ? lane_source[i%BLOCK_BYTES] : s1_old_line[i];
-      old_value[i] = s1_lane_mask[i] ? s1_old_line[i] : '0;
+      new_line[i]  = s2_lane_mask[i] ? lane_source[i%BLOCK_BYTES] : s2_old_line[i];
+      old_value[i] = s2_lane_mask[i] ? s2_old_line[i] : '0;
     end
   end
 
@@ -294,18 +331,18 @@ module bh_atomic_alu
     if (!rst_n) begin
       result_valid <= 1'b0;
     end else begin
-      result_valid <= s1_valid;
+      result_valid <= s2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      result_tag    <= s1_tag;
+    if (s2_valid) begin
+      result_tag    <= s2_tag;
       result_data   <= new_line;
-      result_poison <= s1_new_poison;
-      result_mask   <= s1_lane_mask;
+      result_poison <= s2_new_poison;
+      result_mask   <= s2_lane_mask;
       return_data   <= old_value;
-      return_poison <= s1_old_value_poison;
+      return_poison <= s2_old_value_poison;
     end
   end
 

@@ -5,7 +5,7 @@
 module bh_atomic_alu_chk
   import bh_pkg::*;
 #(
-    parameter int LATENCY = 2
+    parameter int LATENCY = 3
 ) (
     input logic                    clk,
     input logic                    rst_n,

@@ -6,7 +6,7 @@ module bh_atomic_alu_tb;
   import bh_pkg::*;
 
   localparam int TAG_W = 7;
-  localparam int LATENCY = 2;
+  localparam int LATENCY = 3;
   localparam int RANDOM_OPERATIONS = 20000;
   localparam int WATCHDOG = 200000;
 
