@@ -139,8 +139,9 @@ planned (not written or not run yet).
        the add runs on them, and memory ends with wrong bytes and no poison.
      - medium
      - Granules filled from DERR data are poisoned, and so is any result built
-       on them. An atomic whose read returns NDERR does nothing and completes
-       with NDERR. A merge that ends in a memory write without returning data
+       on them. An atomic whose read returns NDERR does no operation, writes
+       only the snooped dirty bytes (WriteNoSnpPtl) and completes with NDERR.
+       A merge that ends in a memory write without returning data
        writes the valid bytes with WriteNoSnpPtl instead of reading memory.
      - alu_directed, alu_random, top_err_atomic_udp, top_err_wuptl_udp
      - passes (top_err_wuptl_udp runs as top_err_wuptl_udp_derr and

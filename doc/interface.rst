@@ -967,7 +967,8 @@ DBIDResp once a data line is allocated. The requester sends two
 NonCopyBackWrData flits whose BE marks the operand bytes. The line comes from
 dirty snoop data or from memory (merged when the snoop data is partial). The
 slice runs the operation, answers, and writes the whole line back with
-WriteNoSnpFull. The filter entry is invalidated.
+WriteNoSnpFull. The filter entry is invalidated. A line read that fails is
+handled as section 11 states.
 
 ==============  ======================================================  ============================
 Request         New value                                               Answer
@@ -1569,7 +1570,10 @@ The data errors behave as follows.
        poisoned data, the line is written with that poison, and the answer
        carries DERR.
    * - atomic whose line read returns NDERR
-     - No operation and no write. The answer (Comp or CompData) carries NDERR.
+     - No operation. The NDERR data fills no byte of the line. When a snoop
+       returned partial dirty data (SnpRespDataPtl), those bytes are written
+       with WriteNoSnpPtl, as for a merge with no data returned. Otherwise
+       nothing is written. The answer (Comp or CompData) carries NDERR.
    * - operand with Poison
      - The result granules built on it are poisoned. An AtomicSwap of 8 bytes
        replaces its granule, which then takes only the operand poison.

@@ -136,15 +136,6 @@ The weaknesses below were found by probes or by reasoning. None fails a test.
      - A DataCheck or unknown-DBID error found by the data path cannot be
        traced to its line.
      - The data path logs ERR_ADDR 0 for every event, as section 11 allows.
-   * - atomic with NDERR over dirty data
-     - An atomic over a line held UDP whose home-bound read returns NDERR
-       writes nothing, as section 11 asks. The holder has already sent its
-       dirty bytes and dropped the line, so they are lost and memory keeps the
-       old line (top_err_atomic_udp). Full dirty data needs no read, so only
-       partial data is at risk.
-     - The specification gives no write for this case. Writing the snooped
-       bytes with WriteNoSnpPtl, as a merge without data does, would keep
-       them.
    * - atomic throughput
      - The buffer runs one atomic at a time, in about 12 cycles from its first
        read to its last write.

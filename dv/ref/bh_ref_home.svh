@@ -1214,8 +1214,20 @@ class bh_ref_home;
         e.ready = 1;
       end
       K_ATOMIC: begin
-        atomic_expect(ctx, old_e, e, lanes);
-        e.be = '1;
+        if (ctx.read_sent && ctx.read_data.complete() && ctx.read_data.err == RESP_ERR_NDERR)
+        begin
+          if (dn < 0) return e;
+          sd           = ctx.snp_data[dn];
+          e.data       = sd.data;
+          e.be         = sd.be;
+          e.known      = sd.be;
+          e.poison_min = sd.poison & granules_of(sd.be);
+          e.poison_max = sd.poison;
+          e.ready      = 1;
+        end else begin
+          atomic_expect(ctx, old_e, e, lanes);
+          e.be = '1;
+        end
       end
       default: begin
         if (dn < 0) return e;
@@ -1571,7 +1583,8 @@ class bh_ref_home;
                  "0x%02h (last write)", ln.mem_data[bad*8+:8]), $sformatf(
                  "0x%02h", rd.data[bad*8+:8]));
     end
-    if (ctx.kind == K_ATOMIC && rd.err == RESP_ERR_NDERR) ctx.write_exp = 0;
+    // A failed atomic writes only the bytes that a snoop returned
+    if (ctx.kind == K_ATOMIC && rd.err == RESP_ERR_NDERR) ctx.write_exp = (data_node(ctx) >= 0);
   endfunction
 
   function void step_write(ref_ctx ctx, ref_msg m);

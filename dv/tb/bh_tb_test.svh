@@ -1627,8 +1627,8 @@ class bh_tb_test;
 
   // ===========================================================================
   // AtomicStore ADD over a line held UDP, with the home-bound read failing.
-  // DERR poisons the filled granules and the result built on them, and NDERR
-  // performs nothing.
+  // DERR poisons the filled granules and the result built on them. NDERR
+  // performs nothing and writes back only the holder's dirty bytes.
   // ===========================================================================
   task automatic run_err_atomic_udp();
     for (int pass = 0; pass < 2; pass++) begin
@@ -1656,12 +1656,17 @@ class bh_tb_test;
       cfg.mem_derr_no_poison = 0;
       if (txn.resp_err != ((pass == 0) ? RESP_ERR_DERR : RESP_ERR_NDERR))
         tb_error($sformatf("%s: RespErr %0d", txn.describe(), txn.resp_err));
-      // With NDERR nothing is written, so the holder's partial data is
-      // dropped and memory keeps the old line
+      // With NDERR the operation is not performed, and only the holder's
+      // dirty bytes are written, so memory holds the last stores and no poison
       if (pass == 1) begin
-        if (env.snf.read_mem(line) != line_before)
-          tb_error($sformatf("%h: NDERR atomic changed memory", line));
-        env.sb.reload(line);
+        if (env.snf.read_mem(line) != env.sb.value(line))
+          tb_error($sformatf("%h: memory after an NDERR atomic\n  seen     %h\n  expected %h",
+                             line, env.snf.read_mem(line), env.sb.value(line)));
+        if (env.snf.read_poison(line) != '0)
+          tb_error($sformatf("%h: memory poison %b after an NDERR atomic", line,
+                             env.snf.read_poison(line)));
+        if ((env.snf.read_mem(line) & ~mask_bits(held)) != (line_before & ~mask_bits(held)))
+          tb_error($sformatf("%h: NDERR atomic changed bytes the holder did not write", line));
       end else begin
         line_poison_t filled;
         filled = '0;

@@ -154,6 +154,7 @@ module bh_dbuf_write
   logic [POISON_W-1:0] new_poison;
   logic                check_error;
   logic                data_error;
+  logic                skip_fill;
 
   // Memory CompData carries no meaningful BE, so all of it is offered.
   assign offered     = is_mem_data ? '1 : flit.be;
@@ -163,7 +164,10 @@ module bh_dbuf_write
 
   assign old_valid   = byte_valid[target_line][half*HALF_BYTES+:HALF_BYTES];
   assign old_poison  = poison[target_line][half*POISON_W+:POISON_W];
-  assign write_mask  = overwrite ? offered : (offered & ~old_valid);
+  // NDERR data of an atomic's line read fills nothing, so that only snooped
+  // bytes stay valid for the partial write that replaces the operation.
+  assign skip_fill   = is_mem_data && lookup_operand_valid && (flit.resp_err == RESP_ERR_NDERR);
+  assign write_mask  = overwrite ? offered : (offered & ~old_valid & {BE_W{!skip_fill}});
 
   always_comb begin
     for (int granule = 0; granule < POISON_W; granule++) begin

@@ -202,10 +202,11 @@ module bh_trk_table
 
       if (rd_done_valid && (rd_done_idx == ME)) begin
         clear_mask.rd_wait = 1'b1;
-        // An atomic whose line read fails with NDERR neither runs nor writes
+        // An atomic whose line read fails with NDERR does not run. Partial
+        // snoop data is still written, as WriteNoSnpPtl, so no dirty byte is lost.
         if ((cls[e] == CLS_ATOMIC) && (rd_done_err == RESP_ERR_NDERR)) begin
           clear_mask.alu    = 1'b1;
-          clear_mask.mem_wr = 1'b1;
+          clear_mask.mem_wr = !plan[e].wr_ptl;
         end
       end
       if (receipt_valid && (receipt_idx == ME)) begin
@@ -360,7 +361,8 @@ module bh_trk_table
         if (res_plan.rd_write) begin
           plan[e].rd_dmt <= res_plan.rd_dmt;
         end
-        if (res_plan.wr_write) begin
+        // An atomic keeps whether its snoop data was partial
+        if (res_plan.wr_write || (cls[e] == CLS_ATOMIC)) begin
           plan[e].wr_ptl <= res_plan.wr_ptl;
         end
         if (res_plan.grant_write) begin
@@ -373,6 +375,10 @@ module bh_trk_table
           e_owner[e]       <= res_e_owner;
           e_dirty[e]       <= res_e_dirty;
         end
+      end
+      // A result line is always written in full
+      if (at_take && (at_idx == ME)) begin
+        plan[e].wr_ptl <= 1'b0;
       end
       if (hit_wd && wd_e_write) begin
         e_valid[e]       <= wd_e_valid;
