@@ -238,19 +238,15 @@ module bh_atomic_alu
   end
 
   // ===========================================================================
-  // Stage 2: operation
+  // Stage 2: add and compare
   // ===========================================================================
 
-  // Arithmetic
   // Bytes outside the window are zero in both values, so a 64-bit add and
   // compare give the window result. Flipping the window's top bit turns the
   // unsigned compare into a signed one.
-  logic     [GRANULE_BYTES*BYTE_BITS-1:0] sign_flip;
-  logic     [GRANULE_BYTES*BYTE_BITS-1:0] old_key;
-  logic     [GRANULE_BYTES*BYTE_BITS-1:0] operand_key;
-  logic                                   old_above;
-  granule_t                               sum;
-  granule_t                               granule_result;
+  logic [GRANULE_BYTES*BYTE_BITS-1:0] sign_flip;
+  logic [GRANULE_BYTES*BYTE_BITS-1:0] old_key;
+  logic [GRANULE_BYTES*BYTE_BITS-1:0] operand_key;
 
   always_comb begin
     for (int j = 0; j < GRANULE_BYTES; j++) begin
@@ -258,27 +254,19 @@ module bh_atomic_alu
     end
     old_key     = s1_old_lanes ^ sign_flip;
     operand_key = s1_operand_lanes ^ sign_flip;
-    old_above   = old_key > operand_key;
-    sum         = s1_old_lanes + s1_operand_lanes;
-    unique case (s1_select)
-      SELECT_ADD: granule_result = sum;
-      SELECT_CLR: granule_result = s1_old_lanes & ~s1_operand_lanes;
-      SELECT_EOR: granule_result = s1_old_lanes ^ s1_operand_lanes;
-      SELECT_SET: granule_result = s1_old_lanes | s1_operand_lanes;
-      SELECT_MAX: granule_result = old_above ? s1_old_lanes : s1_operand_lanes;
-      SELECT_MIN: granule_result = old_above ? s1_operand_lanes : s1_old_lanes;
-      default: granule_result = s1_operand_lanes;
-    endcase
   end
 
   // Stage 2 registers
-  // The merge into the 512-bit line has a stage of its own, because the
-  // 64-bit add and compare leave no room for its fan-out at full size.
+  // The operation select and the merge into the 512-bit line wait for stage
+  // 3, because the 64-bit add and compare fill stage 2 at full size.
   logic                          s2_valid;
   logic     [         TAG_W-1:0] s2_tag;
-  logic                          s2_compare;
+  select_e                       s2_select;
   logic     [GRANULE_BYTE_W-1:0] s2_endian_swap;
-  granule_t                      s2_granule_result;
+  granule_t                      s2_old_lanes;
+  granule_t                      s2_operand_lanes;
+  granule_t                      s2_sum;
+  logic                          s2_old_above;
   block_t                        s2_compare_result;
   line_t                         s2_old_line;
   logic     [    LINE_BYTES-1:0] s2_lane_mask;
@@ -296,9 +284,12 @@ module bh_atomic_alu
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_tag              <= s1_tag;
-      s2_compare          <= (s1_select == SELECT_COMPARE);
+      s2_select           <= s1_select;
       s2_endian_swap      <= s1_endian_swap;
-      s2_granule_result   <= granule_result;
+      s2_old_lanes        <= s1_old_lanes;
+      s2_operand_lanes    <= s1_operand_lanes;
+      s2_sum              <= s1_old_lanes + s1_operand_lanes;
+      s2_old_above        <= old_key > operand_key;
       s2_compare_result   <= s1_compare_result;
       s2_old_line         <= s1_old_line;
       s2_lane_mask        <= s1_lane_mask;
@@ -308,18 +299,29 @@ module bh_atomic_alu
   end
 
   // ===========================================================================
-  // Stage 3: line merge
+  // Stage 3: operation select and line merge
   // ===========================================================================
+  granule_t granule_result;
   granule_t granule_ordered;
   block_t   lane_source;
   line_t    new_line;
   line_t    old_value;
 
   always_comb begin
+    unique case (s2_select)
+      SELECT_ADD: granule_result = s2_sum;
+      SELECT_CLR: granule_result = s2_old_lanes & ~s2_operand_lanes;
+      SELECT_EOR: granule_result = s2_old_lanes ^ s2_operand_lanes;
+      SELECT_SET: granule_result = s2_old_lanes | s2_operand_lanes;
+      SELECT_MAX: granule_result = s2_old_above ? s2_old_lanes : s2_operand_lanes;
+      SELECT_MIN: granule_result = s2_old_above ? s2_operand_lanes : s2_old_lanes;
+      default: granule_result = s2_operand_lanes;
+    endcase
     for (int j = 0; j < GRANULE_BYTES; j++) begin
-      granule_ordered[j] = s2_granule_result[GRANULE_BYTE_W'(j)^s2_endian_swap];
+      granule_ordered[j] = granule_result[GRANULE_BYTE_W'(j)^s2_endian_swap];
     end
-    lane_source = s2_compare ? s2_compare_result : {BLOCK_GRANULES{granule_ordered}};
+    lane_source = (s2_select == SELECT_COMPARE) ? s2_compare_result
+        : {BLOCK_GRANULES{granule_ordered}};
     for (int i = 0; i < LINE_BYTES; i++) begin
       new_line[i]  = s2_lane_mask[i] ? lane_source[i%BLOCK_BYTES] : s2_old_line[i];
       old_value[i] = s2_lane_mask[i] ? s2_old_line[i] : '0;
