@@ -1460,8 +1460,7 @@ The SN-F must meet the rules below.
 
 Errors are reported in the response where one exists and logged in the error
 registers (section 12) where none does. The error types are listed below.
-ERR_ADDR is zero for the errors found on RSP and DAT flits, whose line is not
-known where they are found.
+ERR_ADDR is the line address (offset zero) wherever the column says line Addr.
 
 .. list-table::
    :header-rows: 1
@@ -1496,17 +1495,18 @@ known where they are found.
      - ERR_UNKNOWN_DBID
      - CompAck, snoop response, write data or memory response whose TxnID
        names no entry waiting for it
-     - 0
+     - line Addr of the entry for a DAT flit or memory response whose TxnID
+       names an entry holding a data buffer line, else 0
      - dropped
    * - 6
      - ERR_REQ_DATA_CHECK
      - DataCheck mismatch on an enabled byte of an RXDAT flit
-     - 0
+     - line Addr of the entry
      - granules of the bad bytes poisoned
    * - 7
      - ERR_MEM_DATA_CHECK
      - DataCheck mismatch on a memory RXDAT flit
-     - 0
+     - line Addr of the entry
      - granules of the bad bytes poisoned
    * - 8
      - ERR_MEM_WRITE
@@ -1521,7 +1521,10 @@ known where they are found.
      - flit or credit dropped
 
 The source NodeID logged is the SrcID of the offending flit, and 0 for an
-excess credit. Legality is checked before pool room, so a bad request is never
+excess credit. The data buffer takes one DAT flit per cycle, from the requester
+port ahead of the memory port, so it finds at most one error of types 5 to 7 in
+a cycle. A memory response with an unknown TxnID in the same cycle is a second
+event, and both are counted (section 12.3). Legality is checked before pool room, so a bad request is never
 retried. Types 1, 2 and 3 are checked in that order, and only the first that
 fails is logged. A bad request with AllowRetry 0 and a supported opcode uses up
 a credit of its class granted to R, if there is one, and the promised entry is

@@ -82,9 +82,13 @@ The runs below have not been made or do not pass yet.
      - State
      - Reason
    * - random atomics with memory errors
-     - Not run.
-     - An NDERR line read over a dirty holder loses its data (section 5), so
-       the random test cannot hold the golden line there.
+     - Not in the suite. A probe of top_rand_reduced_atomics with +DMT=0
+       +MEM_DERR_PCT=3 +MEM_NDERR_PCT=3 (seed 15) ends with 6 testbench
+       errors.
+     - The reference home expects the granule of an 8-byte AtomicSwap to stay
+       poisoned after a DERR line read, where section 11 has the swap replace
+       it. The RN-F model rejects a poisoned old value answered with RespErr
+       OK, which section 11 allows for a line stored with Poison.
    * - make coverage
      - Measures 95.8% of lines and 92.0% of branches over rtl/ (62 runs), but
        fails, so it is not part of CI.
@@ -125,19 +129,16 @@ The weaknesses below were found by probes or by reasoning. None fails a test.
      - The outputs are low in the first cycle of reset, as section 13 asks,
        at the cost of paths from a pin to pins.
    * - one error event per unit and cycle
-     - Two errors of one unit in the same cycle are logged and counted once.
+     - Two errors of one unit in the same cycle are logged and counted once,
+       except in the data path, which counts both.
      - Each error interface carries one event per cycle, where section 12.3
        counts every event.
    * - snoop engine error queue
      - Snoop responses with an unknown DBID can go unlogged.
      - The engine queues these events 4 deep and drops new ones while the
        queue is full, against section 12.3.
-   * - data path error address
-     - A DataCheck or unknown-DBID error found by the data path cannot be
-       traced to its line.
-     - The data path logs ERR_ADDR 0 for every event, as section 11 allows.
    * - atomic throughput
-     - The buffer runs one atomic at a time, in about 12 cycles from its first
+     - The buffer runs one atomic at a time, in about 13 cycles from its first
        read to its last write.
      - The specification sets no atomic rate, and other flows keep their
        buffer ports except for those cycles.

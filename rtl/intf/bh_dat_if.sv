@@ -53,6 +53,10 @@ interface bh_dat_if #(
   logic [RESP_W-1:0]    wd_resp;
   resp_err_e            wd_resp_err;
 
+  // Line address of the entry named by a data path error event
+  logic [IDX_W-1:0]       ea_idx;
+  logic [LINE_ADDR_W-1:0] ea_line;
+
   modport tracker(
       output la_valid,
       input la_ready,
@@ -84,7 +88,9 @@ interface bh_dat_if #(
       input wd_idx,
       input wd_opcode,
       input wd_resp,
-      input wd_resp_err
+      input wd_resp_err,
+      input ea_idx,
+      output ea_line
   );
 
   modport datapath(
@@ -118,6 +124,8 @@ interface bh_dat_if #(
       output wd_idx,
       output wd_opcode,
       output wd_resp,
-      output wd_resp_err
+      output wd_resp_err,
+      output ea_idx,
+      input ea_line
   );
 endinterface

@@ -153,6 +153,8 @@ module bh_datapath
   logic                       write_err_valid;
   err_type_e                  write_err_type;
   logic      [  NODEID_W-1:0] write_err_src_id;
+  logic      [     IDX_W-1:0] write_err_idx;
+  logic                       write_err_line_known;
 
   bh_dbuf_write #(
       .IDX_W     (IDX_W),
@@ -195,7 +197,9 @@ module bh_datapath
       .rd_done_resp_err    (mem.rd_done_resp_err),
       .err_valid           (write_err_valid),
       .err_type            (write_err_type),
-      .err_src_id          (write_err_src_id)
+      .err_src_id          (write_err_src_id),
+      .err_idx             (write_err_idx),
+      .err_line_known      (write_err_line_known)
   );
 
   // ===========================================================================
@@ -337,7 +341,8 @@ module bh_datapath
   // ===========================================================================
   logic                rsp_err_valid;
   logic [NODEID_W-1:0] rsp_err_src_id;
-  logic                err_busy;
+  logic [   IDX_W-1:0] rsp_err_idx;
+  logic                rsp_err_line_known;
 
   bh_mem_rsp #(
       .IDX_W     (IDX_W),
@@ -372,43 +377,51 @@ module bh_datapath
       .wr_comp_valid       (mem.wr_comp_valid),
       .wr_comp_idx         (mem.wr_comp_idx),
       .wr_comp_resp_err    (mem.wr_comp_resp_err),
-      .err_busy            (err_busy),
       .err_valid           (rsp_err_valid),
-      .err_src_id          (rsp_err_src_id)
+      .err_src_id          (rsp_err_src_id),
+      .err_idx             (rsp_err_idx),
+      .err_line_known      (rsp_err_line_known)
   );
 
   // ===========================================================================
   // Error events
   // ===========================================================================
-  // Buffer writes cannot stall, so their events go out first. A response
-  // event waits in one slot, and the response port holds off while it is
-  // full. The data path knows no address, so the address field is zero.
-  logic                held_valid;
-  logic [NODEID_W-1:0] held_src_id;
+  // The write port and the response port each raise at most one event per
+  // cycle, and both are counted. A response event is always an unknown DBID,
+  // the lowest type here, so it is the one captured when both come together.
+  // Its line address is read from the tracker by entry index, and it is known
+  // only when the entry holds a data line.
+  logic                      first_from_rsp;
+  logic                      first_line_known;
+  logic      [ NODEID_W-1:0] first_src_id;
+  err_type_e                 first_type;
+  logic      [ERR_TYPES-1:0] write_type_bit;
+  logic      [ERR_TYPES-1:0] rsp_type_bit;
 
-  assign err_busy = held_valid || rsp_err_valid;
+  assign first_from_rsp = rsp_err_valid;
+  assign first_line_known = first_from_rsp ? rsp_err_line_known : write_err_line_known;
+  assign first_src_id = first_from_rsp ? rsp_err_src_id : write_err_src_id;
+  assign first_type = first_from_rsp ? ERR_UNKNOWN_DBID : write_err_type;
+  assign dat.ea_idx = first_from_rsp ? rsp_err_idx : write_err_idx;
+  assign write_type_bit = err_type_bit(write_err_valid, write_err_type);
+  assign rsp_type_bit = err_type_bit(rsp_err_valid, ERR_UNKNOWN_DBID);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_valid <= 1'b0;
-    end else if (rsp_err_valid) begin
-      held_valid <= 1'b1;
-    end else if (!write_err_valid) begin
-      held_valid <= 1'b0;
+      err.valid     <= 1'b0;
+      err.count     <= '0;
+      err.type_mask <= '0;
+      err.err_type  <= ERR_NONE;
+      err.addr      <= '0;
+      err.src_id    <= '0;
+    end else begin
+      err.valid     <= write_err_valid || rsp_err_valid;
+      err.count     <= ERR_EVENTS_W'(write_err_valid) + ERR_EVENTS_W'(rsp_err_valid);
+      err.type_mask <= write_type_bit | rsp_type_bit;
+      err.err_type  <= first_type;
+      err.addr      <= first_line_known ? {dat.ea_line, LINE_OFFSET_W'(0)} : '0;
+      err.src_id    <= first_src_id;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (rsp_err_valid) begin
-      held_src_id <= rsp_err_src_id;
-    end
-  end
-
-  assign err.valid    = write_err_valid || held_valid;
-  assign err.err_type = write_err_valid ? write_err_type : ERR_UNKNOWN_DBID;
-  assign err.addr     = '0;
-  assign err.src_id   = write_err_valid ? write_err_src_id : held_src_id;
-  assign err.count     = ERR_EVENTS_W'(err.valid);
-  assign err.type_mask = err_type_bit(err.valid, err.err_type);
 
 endmodule

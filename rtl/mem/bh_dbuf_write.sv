@@ -63,7 +63,9 @@ module bh_dbuf_write
     // Error event
     output logic                     err_valid,
     output err_type_e                err_type,
-    output logic      [NODEID_W-1:0] err_src_id
+    output logic      [NODEID_W-1:0] err_src_id,
+    output logic      [   IDX_W-1:0] err_idx,
+    output logic                     err_line_known
 );
 
   localparam int HALF_BYTES = BE_W;
@@ -299,6 +301,8 @@ module bh_dbuf_write
     rd_done_idx      <= flit.txn_id[IDX_W-1:0];
     rd_done_resp_err <= rd_err_merged;
     err_src_id       <= flit.src_id;
+    err_idx          <= flit.txn_id[IDX_W-1:0];
+    err_line_known   <= lookup_hit;
     if (!lookup_hit) begin
       err_type <= ERR_UNKNOWN_DBID;
     end else if (from_req) begin

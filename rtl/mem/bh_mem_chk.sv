@@ -58,7 +58,12 @@ module bh_mem_chk
     input logic wr_comp_valid,
     input logic cd_done_valid,
     input logic wd_valid,
-    input logic err_valid
+    input logic err_valid,
+
+    // Error events of the cycle
+    input logic      [ERR_EVENTS_W-1:0] err_count,
+    input logic      [   ERR_TYPES-1:0] err_type_mask,
+    input err_type_e                    err_type
 );
 
   // ===========================================================================
@@ -188,6 +193,28 @@ module bh_mem_chk
   ))
   else $error("unknown event pulse");
 
+  // The write port and the response port give one event each
+  int                   err_kinds;
+  logic [ERR_TYPES-1:0] err_lower;
+
+  always_comb begin
+    err_kinds = $countones(err_type_mask);
+    err_lower = err_type_mask & ((ERR_TYPES'(1) << err_type) - ERR_TYPES'(1));
+  end
+
+  a_err_count :
+  assert property (err_count == ERR_EVENTS_W'(err_valid) || (err_valid && err_count == 2))
+  else $error("error count %0d with valid %b", $sampled(err_count), $sampled(err_valid));
+
+  a_err_types :
+  assert property (err_valid |-> err_type_mask[err_type] && err_lower == '0
+                   && err_kinds <= int'(err_count))
+  else $error("captured error type not the lowest of the type mask, or types past the count");
+
+  a_err_quiet :
+  assert property (!err_valid |-> err_type_mask == '0)
+  else $error("error type mask without an event");
+
   a_known_txdat :
   assert property (txdat_valid |-> !$isunknown(txdat_flit))
   else $error("unknown bits in a TXDAT flit");
@@ -261,5 +288,8 @@ bind bh_datapath bh_mem_chk #(
     .wr_comp_valid  (mem.wr_comp_valid),
     .cd_done_valid  (dat.cd_done_valid),
     .wd_valid       (dat.wd_valid),
-    .err_valid      (err.valid)
+    .err_valid      (err.valid),
+    .err_count      (err.count),
+    .err_type_mask  (err.type_mask),
+    .err_type       (err.err_type)
 );

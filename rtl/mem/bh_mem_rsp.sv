@@ -51,10 +51,11 @@ module bh_mem_rsp
     output logic      [IDX_W-1:0] wr_comp_idx,
     output resp_err_e             wr_comp_resp_err,
 
-    // Error event, held while err_busy
-    input  logic                err_busy,
+    // Error event
     output logic                err_valid,
-    output logic [NODEID_W-1:0] err_src_id
+    output logic [NODEID_W-1:0] err_src_id,
+    output logic [   IDX_W-1:0] err_idx,
+    output logic                err_line_known
 );
 
   // ===========================================================================
@@ -98,9 +99,9 @@ module bh_mem_rsp
   logic                     rsp_unknown;
 
   // A response is taken only when nothing it may cause can be blocked: the
-  // write data queue has room, no error waits, and no data-sent event is
-  // being retired this cycle.
-  assign mem_rxrsp.ready   = wdata_ready && !err_busy && !wdata_sent_valid;
+  // write data queue has room and no data-sent event is being retired this
+  // cycle.
+  assign mem_rxrsp.ready   = wdata_ready && !wdata_sent_valid;
   assign rsp               = mem_rxrsp.flit;
   assign rsp_fire          = mem_rxrsp.valid && mem_rxrsp.ready;
   assign in_range          = (rsp.txn_id[TXNID_W-1:IDX_W] == '0);
@@ -158,8 +159,10 @@ module bh_mem_rsp
   end
 
   always_ff @(posedge clk) begin
-    receipt_idx <= rsp_idx;
-    err_src_id  <= rsp.src_id;
+    receipt_idx    <= rsp_idx;
+    err_src_id     <= rsp.src_id;
+    err_idx        <= rsp_idx;
+    err_line_known <= rsp_lookup_hit;
     if (comp_after_data) begin
       wr_comp_idx      <= sent_write.idx;
       wr_comp_resp_err <= sent_write.comp_err;

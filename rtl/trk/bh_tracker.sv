@@ -945,7 +945,10 @@ module bh_tracker
       .up_touch         (sf.up_touch)
   );
 
-  assign dat.at_idx = at_idx;
+  assign dat.at_idx  = at_idx;
+
+  // Line of the entry named by a data path error event
+  assign dat.ea_line = (int'(dat.ea_idx) < ENTRIES) ? line[dat.ea_idx] : '0;
 
   // ===========================================================================
   // Error events

@@ -151,13 +151,29 @@ module tb_mem;
   // ===========================================================================
   // Error and event bookkeeping
   // ===========================================================================
-  int errors;
-  int err_expected[err_type_e][int];
-  int count_cd_flits;
-  int count_wr_flits;
-  int count_events;
-  int count_errs;
-  int count_held[string];
+  // Memory responses and the buffer write port each give at most one event
+  // per cycle
+  typedef enum int {
+    PORT_ANY,
+    PORT_WRITE,
+    PORT_RSP
+  } err_port_e;
+
+  typedef struct packed {
+    err_type_e           kind;
+    logic [NODEID_W-1:0] src;
+    logic [ADDR_W-1:0]   addr;
+    err_port_e           port;
+  } err_exp_t;
+
+  int       errors;
+  err_exp_t err_expected   [$];
+  int       count_double;
+  int       count_cd_flits;
+  int       count_wr_flits;
+  int       count_events;
+  int       count_errs;
+  int       count_held     [string];
 
   // Cycles in which each input of the data path held its source off
   always @(posedge clk) begin
@@ -178,25 +194,83 @@ module tb_mem;
     $error("[%0d] %s", cycle, message);
   endtask
 
-  function automatic void expect_err(input err_type_e kind, input logic [NODEID_W-1:0] src);
-    err_expected[kind][int'(src)]++;
+  function automatic void expect_err(input err_type_e kind, input logic [NODEID_W-1:0] src,
+                                     input logic [ADDR_W-1:0] addr,
+                                     input err_port_e port = PORT_WRITE);
+    err_expected.push_back('{kind: kind, src: src, addr: addr, port: port});
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && err.valid) begin
-      if (err.addr != '0) fail($sformatf("error address %0h not zero", err.addr));
-      if (!err_expected.exists(
-              err.err_type
-          ) || !err_expected[err.err_type].exists(
-              int'(err.src_id)
-          ) || err_expected[err.err_type][int'(err.src_id)] == 0) begin
-        fail($sformatf("unexpected error %s from %0d", err.err_type.name(), err.src_id));
-      end else begin
-        err_expected[err.err_type][int'(err.src_id)]--;
-        count_errs++;
+  // Removes the oldest expected event that matches, of any source and
+  // address when exact is clear
+  function automatic bit take_err(input err_type_e kind, input logic [NODEID_W-1:0] src,
+                                  input logic [ADDR_W-1:0] addr, input bit exact,
+                                  input err_port_e port);
+    foreach (err_expected[i]) begin
+      if (err_expected[i].kind == kind && (port == PORT_ANY || err_expected[i].port == port)
+          && (!exact || (err_expected[i].src == src && err_expected[i].addr == addr))) begin
+        err_expected.delete(i);
+        return 1'b1;
       end
     end
+    return 1'b0;
+  endfunction
+
+  // The captured event is the one of lowest type, and at most two events
+  // (write port and response port) come in one cycle.
+  always @(posedge clk) begin
+    if (rst_n && err.valid) begin
+      int        kinds;
+      err_type_e lowest;
+      err_type_e other;
+      kinds  = $countones(err.type_mask);
+      lowest = ERR_NONE;
+      for (int t = ERR_TYPES - 1; t >= 0; t--) begin
+        if (err.type_mask[t]) lowest = err_type_e'(t);
+      end
+      if (err.count == 0 || err.count > 2 || kinds == 0 || kinds > int'(err.count)) begin
+        fail($sformatf("error count %0d with type mask %b", err.count, err.type_mask));
+      end
+      if (err.err_type != lowest) begin
+        fail($sformatf(
+             "captured error %s is not the lowest of mask %b", err.err_type.name(), err.type_mask));
+      end
+      // A response event is always captured when it comes with another
+      if (!take_err(
+              err.err_type, err.src_id, err.addr, 1'b1, (err.count == 2) ? PORT_RSP : PORT_ANY
+          )) begin
+        fail($sformatf(
+             "unexpected error %s from %0d address %0h", err.err_type.name(), err.src_id, err.addr
+             ));
+      end
+      if (err.count == 2) begin
+        other = err.err_type;
+        for (int t = 0; t < ERR_TYPES; t++) begin
+          if (err.type_mask[t] && err_type_e'(t) != err.err_type) other = err_type_e'(t);
+        end
+        if (!take_err(other, '0, '0, 1'b0, PORT_WRITE)) begin
+          fail($sformatf("unexpected second error %s", other.name()));
+        end
+        count_double++;
+      end
+      count_errs += int'(err.count);
+    end
   end
+
+  // Tracker view of entry lines, read by the data path for error addresses
+  logic [LINE_ADDR_W-1:0] entry_line[ENTRIES];
+  bit                     line_owned[ENTRIES];
+
+  assign dat.ea_line = (int'(dat.ea_idx) < ENTRIES) ? entry_line[dat.ea_idx] : '0;
+
+  function automatic logic [ADDR_W-1:0] line_addr(input int idx);
+    return {entry_line[idx], LINE_OFFSET_W'(0)};
+  endfunction
+
+  // An unknown DBID names its line only when the entry holds a data line
+  function automatic logic [ADDR_W-1:0] unknown_addr(input int txn);
+    if (txn < ENTRIES && line_owned[txn]) return line_addr(txn);
+    return '0;
+  endfunction
 
   // Completion events by entry
   bit        wd_expect     [ENTRIES];
@@ -307,6 +381,8 @@ module tb_mem;
 
   task automatic alloc_line(input int idx, input bit reserved, input bit pair = 1'b0);
     la_lock.get();
+    entry_line[idx] = {$urandom(), $urandom()};
+    line_owned[idx] = 1'b1;
     @(negedge clk);
     dat.la_valid    = 1'b1;
     dat.la_idx      = IDX_W'(idx);
@@ -325,7 +401,8 @@ module tb_mem;
     lf_lock.get();
     @(negedge clk);
     dat.lf_valid = 1'b1;
-    dat.lf_idx   = IDX_W'(idx);
+    dat.lf_idx = IDX_W'(idx);
+    line_owned[idx] = 1'b0;
     @(negedge clk);
     dat.lf_valid = 1'b0;
     lf_lock.put();
@@ -817,7 +894,7 @@ module tb_mem;
         int bad;
         do bad = urand(0, 31); while (!be[bad]);
         flit.data_check[bad] ^= 1'b1;
-        expect_err(ERR_REQ_DATA_CHECK, NODEID_W'(src));
+        expect_err(ERR_REQ_DATA_CHECK, NODEID_W'(src), line_addr(idx));
       end
       if (flit.resp_err > merged) merged = resp_err_e'(flit.resp_err);
       wd_last[idx] = flit;
@@ -838,7 +915,7 @@ module tb_mem;
     else if (pick < 2 * error_pct) plan_rd_err[idx] = RESP_ERR_NDERR;
     else if (pick < 3 * error_pct) plan_poison[idx] = 4'($urandom());
     else if (pick < 4 * error_pct) plan_bad_byte[idx] = urand(0, 63);
-    if (plan_bad_byte[idx] >= 0) expect_err(ERR_MEM_DATA_CHECK, SNF_ID);
+    if (plan_bad_byte[idx] >= 0) expect_err(ERR_MEM_DATA_CHECK, SNF_ID, line_addr(idx));
     req = '{
         kind: MEM_READ_HOME,
         line: line,
@@ -981,8 +1058,16 @@ module tb_mem;
     wd_seen[idx]   = 1'b0;
     for (int step = 0; step < 2; step++) begin
       int half = step ? 1 - first : first;
-      dat_flit_t flit = make_flit(DAT_NON_COPY_BACK_WR_DATA, urand(0, 7), idx, half,
-                                  lanes[half*BE_W+:BE_W], operand[half*DATA_W+:DATA_W]);
+      dat_flit_t flit = make_flit(
+          DAT_NON_COPY_BACK_WR_DATA,
+          urand(
+              0, 7
+          ),
+          idx,
+          half,
+          lanes[half*BE_W+:BE_W],
+          operand[half*DATA_W+:DATA_W]
+      );
       wd_last[idx] = flit;
       wd_err[idx]  = RESP_ERR_OK;
       send_rxdat(flit, 1'b0);
@@ -1003,7 +1088,9 @@ module tb_mem;
     int offset = urand(0, 63) & ~((1 << size) - 1);
     bit operand_first;
 
-    case (urand(0, 3))
+    case (urand(
+        0, 3
+    ))
       0: opcode = REQ_ATOMIC_SWAP;
       1: opcode = REQ_ATOMIC_STORE + REQ_OPCODE_W'(ATOMIC_CLR);
       2: opcode = REQ_ATOMIC_LOAD + REQ_OPCODE_W'(ATOMIC_EOR);
@@ -1018,7 +1105,9 @@ module tb_mem;
     alloc_line(idx, 1'b0, 1'b1);
     operand_first = chance(50);
     if (operand_first) send_operand(idx, lanes, operand);
-    case (urand(0, 2))
+    case (urand(
+        0, 2
+    ))
       0: send_snoop_data(idx, 1'b0);
       1: begin
         send_snoop_data(idx, 1'b1);
@@ -1199,7 +1288,7 @@ module tb_mem;
       plan_rd_err[idx]   = (kind == 0) ? RESP_ERR_DERR : (kind == 1) ? RESP_ERR_NDERR : RESP_ERR_OK;
       plan_poison[idx]   = (kind == 2) ? 4'b0101 : 4'b0000;
       plan_bad_byte[idx] = (kind == 3) ? 45 : -1;
-      if (kind == 3) expect_err(ERR_MEM_DATA_CHECK, SNF_ID);
+      if (kind == 3) expect_err(ERR_MEM_DATA_CHECK, SNF_ID, line_addr(idx));
       rd_expect[idx] = 1'b1;
       rd_seen[idx]   = 1'b0;
       rd_err[idx]    = plan_rd_err[idx];
@@ -1247,7 +1336,7 @@ module tb_mem;
     begin
       dat_flit_t flit = make_flit(DAT_NON_COPY_BACK_WR_DATA, 6, idx, 1, '1, random_data());
       flit.data_check[9] ^= 1'b1;
-      expect_err(ERR_REQ_DATA_CHECK, 7'd6);
+      expect_err(ERR_REQ_DATA_CHECK, 7'd6, line_addr(idx));
       send_rxdat(flit, 1'b1);
       @(posedge clk);
       if (model_poison[idx] != 8'h20) fail("requester DataCheck error not poisoned");
@@ -1272,28 +1361,29 @@ module tb_mem;
     dat_flit_t flit;
     // No line owned
     flit = make_flit(DAT_COPY_BACK_WR_DATA, 4, 3, 0, '1, random_data());
-    expect_err(ERR_UNKNOWN_DBID, 7'd4);
+    expect_err(ERR_UNKNOWN_DBID, 7'd4, '0);
     send_rxdat(flit, 1'b0);
     // Out of the entry range
     flit = make_flit(DAT_SNP_RESP_DATA, 5, ENTRIES + 3, 0, '1, random_data());
-    expect_err(ERR_UNKNOWN_DBID, 7'd5);
+    expect_err(ERR_UNKNOWN_DBID, 7'd5, '0);
     send_rxdat(flit, 1'b0);
     // Memory data for an entry with no line
     flit = make_flit(DAT_COMP_DATA, int'(SNF_ID), 7, 1, '1, random_data());
-    expect_err(ERR_UNKNOWN_DBID, SNF_ID);
+    expect_err(ERR_UNKNOWN_DBID, SNF_ID, '0);
     snf_dat_queue.push_back(flit);
     // Responses with nothing outstanding
-    expect_err(ERR_UNKNOWN_DBID, SNF_ID);
+    expect_err(ERR_UNKNOWN_DBID, SNF_ID, unknown_addr(2), PORT_RSP);
     snf_rsp_queue.push_back(snf_rsp(RSP_READ_RECEIPT, 2, 0, RESP_ERR_OK));
-    expect_err(ERR_UNKNOWN_DBID, SNF_ID);
+    expect_err(ERR_UNKNOWN_DBID, SNF_ID, unknown_addr(4), PORT_RSP);
     snf_rsp_queue.push_back(snf_rsp(RSP_COMP, 4, 0, RESP_ERR_OK));
-    expect_err(ERR_UNKNOWN_DBID, SNF_ID);
+    expect_err(ERR_UNKNOWN_DBID, SNF_ID, '0, PORT_RSP);
     snf_rsp_queue.push_back(snf_rsp(RSP_DBID_RESP, 'hFFF, 3, RESP_ERR_OK));
-    expect_err(ERR_UNKNOWN_DBID, SNF_ID);
+    expect_err(ERR_UNKNOWN_DBID, SNF_ID, unknown_addr(1), PORT_RSP);
     snf_rsp_queue.push_back(snf_rsp(RSP_SNP_RESP, 1, 0, RESP_ERR_OK));
-    // A line owned but no write outstanding
+    // A line owned but no write outstanding, so the line is known
     alloc_line(9, 1'b0);
-    expect_err(ERR_UNKNOWN_DBID, SNF_ID);
+    expect_err(ERR_UNKNOWN_DBID, SNF_ID, unknown_addr(9), PORT_RSP);
+    if (unknown_addr(9) == '0) fail("entry 9 holds a line but has no address");
     snf_rsp_queue.push_back(snf_rsp(RSP_COMP_DBID_RESP, 9, 3, RESP_ERR_OK));
     // Requester CompData is no buffer data and leaves the line alone
     flit = make_flit(DAT_COMP_DATA, 4, 9, 0, '1, random_data());
@@ -1301,12 +1391,93 @@ module tb_mem;
     // Both error sources in one burst
     for (int count = 0; count < 4; count++) begin
       flit = make_flit(DAT_NON_COPY_BACK_WR_DATA, 6, 12, 0, '1, random_data());
-      expect_err(ERR_UNKNOWN_DBID, 7'd6);
+      expect_err(ERR_UNKNOWN_DBID, 7'd6, '0);
       send_rxdat(flit, 1'b0);
     end
     repeat (40) @(posedge clk);
     comp_data(9);
     free_line(9);
+  endtask
+
+  // Events of the write port and the response port in one cycle, and the
+  // line address of each event. Flits and responses are queued in one cycle,
+  // so every driver presents its item at the same clock edge.
+  task automatic push_rx(input dat_flit_t flit);
+    rx_queue.push_back('{flit: flit, owned: 1'b1});
+    rx_pushed++;
+  endtask
+
+  function automatic dat_flit_t bad_check(input dat_flit_t flit, input int byte_idx);
+    dat_flit_t bad = flit;
+    bad.data_check[byte_idx] ^= 1'b1;
+    return bad;
+  endfunction
+
+  task automatic case_err_events();
+    int        req_idx = 2;
+    int        mem_idx = 3;
+    int        rsp_idx = 4;
+    int        doubles;
+    dat_flit_t flit;
+    alloc_line(req_idx, 1'b0);
+    alloc_line(mem_idx, 1'b0);
+    alloc_line(rsp_idx, 1'b0);
+    doubles = count_double;
+
+    // Requester DataCheck alone: its entry's line
+    flit = bad_check(make_flit(DAT_SNP_RESP_DATA, 3, req_idx, 0, '1, random_data()), 4);
+    expect_err(ERR_REQ_DATA_CHECK, 7'd3, line_addr(req_idx));
+    @(posedge clk);
+    push_rx(flit);
+    repeat (6) @(posedge clk);
+
+    // Memory DataCheck alone: its entry's line
+    rd_expect[mem_idx] = 1'b1;
+    rd_seen[mem_idx] = 1'b0;
+    rd_err[mem_idx] = RESP_ERR_OK;
+    flit = bad_check(make_flit(DAT_COMP_DATA, int'(SNF_ID), mem_idx, 0, '1, random_data()), 17);
+    expect_err(ERR_MEM_DATA_CHECK, SNF_ID, line_addr(mem_idx));
+    @(posedge clk);
+    snf_dat_queue.push_back(flit);
+    repeat (6) @(posedge clk);
+
+    // Requester DataCheck beside an unknown response of an entry with a line
+    flit = bad_check(make_flit(DAT_SNP_RESP_DATA, 5, req_idx, 1, '1, random_data()), 30);
+    expect_err(ERR_REQ_DATA_CHECK, 7'd5, line_addr(req_idx));
+    expect_err(ERR_UNKNOWN_DBID, SNF_ID, unknown_addr(rsp_idx), PORT_RSP);
+    @(posedge clk);
+    push_rx(flit);
+    snf_rsp_queue.push_back(snf_rsp(RSP_COMP, rsp_idx, 0, RESP_ERR_OK));
+    repeat (6) @(posedge clk);
+
+    // Memory DataCheck beside an unknown response of an entry with no line
+    flit = bad_check(make_flit(DAT_COMP_DATA, int'(SNF_ID), mem_idx, 1, '1, random_data()), 0);
+    expect_err(ERR_MEM_DATA_CHECK, SNF_ID, line_addr(mem_idx));
+    expect_err(ERR_UNKNOWN_DBID, SNF_ID, unknown_addr(11), PORT_RSP);
+    @(posedge clk);
+    snf_dat_queue.push_back(flit);
+    snf_rsp_queue.push_back(snf_rsp(RSP_READ_RECEIPT, 11, 0, RESP_ERR_OK));
+    repeat (6) @(posedge clk);
+    if (!rd_seen[mem_idx]) fail("memory read with DataCheck errors not completed");
+
+    // Two unknown DBIDs, one on each port
+    flit = make_flit(DAT_NON_COPY_BACK_WR_DATA, 6, 13, 0, '1, random_data());
+    expect_err(ERR_UNKNOWN_DBID, 7'd6, '0);
+    expect_err(ERR_UNKNOWN_DBID, SNF_ID, unknown_addr(req_idx), PORT_RSP);
+    @(posedge clk);
+    push_rx(flit);
+    snf_rsp_queue.push_back(snf_rsp(RSP_DBID_RESP, req_idx, 5, RESP_ERR_OK));
+    repeat (6) @(posedge clk);
+
+    if (count_double - doubles != 3) begin
+      fail($sformatf("%0d cycles with two events, expected 3", count_double - doubles));
+    end
+    comp_data(req_idx);
+    comp_data(mem_idx);
+    comp_data(rsp_idx);
+    free_line(req_idx);
+    free_line(mem_idx);
+    free_line(rsp_idx);
   endtask
 
   // Requester and memory data meet in one cycle
@@ -1553,6 +1724,7 @@ module tb_mem;
       "merge":      case_merge();
       "errors":     case_errors();
       "unknown":    case_unknown();
+      "err_events": case_err_events();
       "both_ports": case_both_ports();
       "early_read": case_early_read();
       "full":       case_full_buffer();
@@ -1563,11 +1735,13 @@ module tb_mem;
     endcase
 
     repeat (50) @(posedge clk);
-    foreach (err_expected[kind, src]) begin
-      if (err_expected[kind][src] != 0) begin
-        fail($sformatf(
-             "%0d %s errors from %0d not logged", err_expected[kind][src], kind.name(), src));
-      end
+    foreach (err_expected[i]) begin
+      fail($sformatf(
+           "%s error from %0d address %0h not logged",
+           err_expected[i].kind.name(),
+           err_expected[i].src,
+           err_expected[i].addr
+           ));
     end
     if (cd_queue.size() != 0) fail("CompData still expected");
     if (snf_writes.size() != 0) fail("memory write data still expected");
