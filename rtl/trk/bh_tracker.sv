@@ -945,10 +945,17 @@ module bh_tracker
       .up_touch         (sf.up_touch)
   );
 
-  assign dat.at_idx  = at_idx;
+  assign dat.at_idx = at_idx;
 
   // Line of the entry named by a data path error event
-  assign dat.ea_line = (int'(dat.ea_idx) < ENTRIES) ? line[dat.ea_idx] : '0;
+  always_comb begin
+    dat.ea_line = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (dat.ea_idx == IDX_W'(e)) begin
+        dat.ea_line = line[e];
+      end
+    end
+  end
 
   // ===========================================================================
   // Error events
