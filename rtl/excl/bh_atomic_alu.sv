@@ -256,6 +256,41 @@ module bh_atomic_alu
     operand_key = s1_operand_lanes ^ sign_flip;
   end
 
+  // Carry-select add
+  // Synthesis builds a plain 64-bit add as one ripple chain, which misses
+  // the clock at full size. Each 16-bit block is added with both carries in,
+  // and the block carries then pick the sums.
+  localparam int GRANULE_BITS = GRANULE_BYTES * BYTE_BITS;
+  localparam int ADD_BLOCK = 16;
+  localparam int ADD_BLOCKS = GRANULE_BITS / ADD_BLOCK;
+
+  logic [GRANULE_BITS-1:0] add_old;
+  logic [GRANULE_BITS-1:0] add_operand;
+  // The carry out of the top block is dropped, as the add is modulo 2^64
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    ADD_BLOCKS:0] block_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [GRANULE_BITS-1:0] sum;
+
+  assign add_old        = s1_old_lanes;
+  assign add_operand    = s1_operand_lanes;
+  assign block_carry[0] = 1'b0;
+
+  for (genvar k = 0; k < ADD_BLOCKS; k++) begin : g_add_block
+    logic [ADD_BLOCK-1:0] block_old;
+    logic [ADD_BLOCK-1:0] block_operand;
+    logic [  ADD_BLOCK:0] sum_carry_0;
+    logic [  ADD_BLOCK:0] sum_carry_1;
+
+    assign block_old = add_old[k*ADD_BLOCK+:ADD_BLOCK];
+    assign block_operand = add_operand[k*ADD_BLOCK+:ADD_BLOCK];
+    assign sum_carry_0 = {1'b0, block_old} + {1'b0, block_operand};
+    assign sum_carry_1 = {1'b0, block_old} + {1'b0, block_operand} + (ADD_BLOCK + 1)'(1);
+    assign sum[k*ADD_BLOCK+:ADD_BLOCK] = block_carry[k] ? sum_carry_1[ADD_BLOCK-1:0]
+        : sum_carry_0[ADD_BLOCK-1:0];
+    assign block_carry[k+1] = block_carry[k] ? sum_carry_1[ADD_BLOCK] : sum_carry_0[ADD_BLOCK];
+  end
+
   // Stage 2 registers
   // The operation select and the merge into the 512-bit line wait for stage
   // 3, because the 64-bit add and compare fill stage 2 at full size.
@@ -288,7 +323,7 @@ module bh_atomic_alu
       s2_endian_swap      <= s1_endian_swap;
       s2_old_lanes        <= s1_old_lanes;
       s2_operand_lanes    <= s1_operand_lanes;
-      s2_sum              <= s1_old_lanes + s1_operand_lanes;
+      s2_sum              <= sum;
       s2_old_above        <= old_key > operand_key;
       s2_compare_result   <= s1_compare_result;
       s2_old_line         <= s1_old_line;
