@@ -116,11 +116,26 @@ module bh_mem_req_queue
   // ===========================================================================
   // Accept events
   // ===========================================================================
-  assign write_valid          = accept && !is_read;
-  assign write_idx            = req_idx;
-  assign write_partial        = (req_kind == MEM_WRITE_PTL);
-  assign write_qos            = req_qos;
-  assign receipt_expect_valid = accept && is_dmt && req_receipt;
-  assign receipt_expect_idx   = req_idx;
+  // Registered to keep the tracker's issue logic off the write progress
+  // state. The memory cannot answer a request in the cycle after it is
+  // accepted, so the state is set in time.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid          <= 1'b0;
+      receipt_expect_valid <= 1'b0;
+    end else begin
+      write_valid          <= accept && !is_read;
+      receipt_expect_valid <= accept && is_dmt && req_receipt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      write_idx          <= req_idx;
+      write_partial      <= (req_kind == MEM_WRITE_PTL);
+      write_qos          <= req_qos;
+      receipt_expect_idx <= req_idx;
+    end
+  end
 
 endmodule
