@@ -59,15 +59,15 @@ top_retry_storm).
        stated for an empty filter.
    * - full-size synthesis at 320 MHz, slow corner
      - no negative slack
-     - -598 ps worst, 4,338 failing endpoints, 493,278 cells (make synth)
-     - Found after the far atomics were merged. The worst paths run from the
-       atomic ALU's first stage (u_datapath.u_atomic.u_alu.s1_old_lanes) to its
-       result register through the byte-lane merge, and from the tracker's
-       stage 4 phase flags (u_tracker.u_table.phase) into the snoop engine's
-       job queue, the data path and the links (about -590 ps). Before the
-       merge the full size missed by 140 ps in admission, now closed
-       (admission has no failing endpoint). The clock is not relaxed; the
-       paths need another register stage in the RTL.
+     - -486 ps worst, 2,197 failing endpoints, 500,928 cells (make synth)
+     - Every failing path starts at the tracker's stage 4 flags
+       (u_tracker.u_table.phase and flags) and ends in the snoop engine's job
+       queue, the filter, the links or the data path's input registers. The
+       atomic ALU, which missed by 598 ps before its merge and its 64-bit add
+       were restructured, has no failing endpoint. Before the far atomics the
+       full size missed by 140 ps in admission, now closed (admission has no
+       failing endpoint). The clock is not relaxed; the tracker paths need
+       another register stage in the RTL.
 
 4 Not yet built or run
 ======================
