@@ -238,6 +238,8 @@ module bh_mem_chk
   cover property (mem_txdat_valid && !mem_txdat_ready);
   c_mem_rxdat_held :
   cover property (rxdat_valid && !mem_rxdat_ready);
+  c_two_errors :
+  cover property (err_valid && err_count == 2);
   c_reserved_alloc :
   cover property (la_valid && la_ready && la_reserved && $countones(free_lines) <= RESERVED);
 
