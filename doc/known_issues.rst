@@ -84,7 +84,8 @@ The runs below have not been made or do not pass yet.
    * - random atomics with memory errors
      - Not in the suite. A probe of top_rand_reduced_atomics with +DMT=0
        +MEM_DERR_PCT=3 +MEM_NDERR_PCT=3 (seed 15) ends with 6 testbench
-       errors.
+       errors. The same probe with NDERR alone (+MEM_NDERR_PCT=5, seeds 15
+       and 16) passes.
      - The reference home expects the granule of an 8-byte AtomicSwap to stay
        poisoned after a DERR line read, where section 11 has the swap replace
        it. The RN-F model rejects a poisoned old value answered with RespErr
