@@ -1008,7 +1008,8 @@ DBIDResp once a data line is allocated. The requester sends two
 NonCopyBackWrData flits whose BE marks the operand bytes. The line comes from
 dirty snoop data or from memory (merged when the snoop data is partial). The
 slice runs the operation, answers, and writes the whole line back with
-WriteNoSnpFull. The filter entry is invalidated.
+WriteNoSnpFull. The filter entry is invalidated. A line read that fails is
+handled as section 11 states.
 
 ==============  ======================================================  ============================
 Request         New value                                               Answer
@@ -1500,8 +1501,7 @@ The SN-F must meet the rules below.
 
 Errors are reported in the response where one exists and logged in the error
 registers (section 12) where none does. The error types are listed below.
-ERR_ADDR is zero for the errors found on RSP and DAT flits, whose line is not
-known where they are found.
+ERR_ADDR is the line address (offset zero) wherever the column says line Addr.
 
 .. list-table::
    :header-rows: 1
@@ -1536,17 +1536,18 @@ known where they are found.
      - ERR_UNKNOWN_DBID
      - CompAck, snoop response, write data or memory response whose TxnID
        names no entry waiting for it
-     - 0
+     - line Addr of the entry for a DAT flit or memory response whose TxnID
+       names an entry holding a data buffer line, else 0
      - dropped
    * - 6
      - ERR_REQ_DATA_CHECK
      - DataCheck mismatch on an enabled byte of an RXDAT flit
-     - 0
+     - line Addr of the entry
      - granules of the bad bytes poisoned
    * - 7
      - ERR_MEM_DATA_CHECK
      - DataCheck mismatch on a memory RXDAT flit
-     - 0
+     - line Addr of the entry
      - granules of the bad bytes poisoned
    * - 8
      - ERR_MEM_WRITE
@@ -1561,7 +1562,10 @@ known where they are found.
      - flit or credit dropped
 
 The source NodeID logged is the SrcID of the offending flit, and 0 for an
-excess credit. Legality is checked before pool room, so a bad request is never
+excess credit. The data buffer takes one DAT flit per cycle, from the requester
+port ahead of the memory port, so it finds at most one error of types 5 to 7 in
+a cycle. A memory response with an unknown TxnID in the same cycle is a second
+event, and both are counted (section 12.3). Legality is checked before pool room, so a bad request is never
 retried. Types 1, 2 and 3 are checked in that order, and only the first that
 fails is logged. A bad request with AllowRetry 0 and a supported opcode uses up
 a credit of its class granted to R, if there is one, and the promised entry is
@@ -1610,7 +1614,10 @@ The data errors behave as follows.
        poisoned data, the line is written with that poison, and the answer
        carries DERR.
    * - atomic whose line read returns NDERR
-     - No operation and no write. The answer (Comp or CompData) carries NDERR.
+     - No operation. The NDERR data fills no byte of the line. When a snoop
+       returned partial dirty data (SnpRespDataPtl), those bytes are written
+       with WriteNoSnpPtl, as for a merge with no data returned. Otherwise
+       nothing is written. The answer (Comp or CompData) carries NDERR.
    * - operand with Poison
      - The result granules built on it are poisoned. An AtomicSwap of 8 bytes
        replaces its granule, which then takes only the operand poison.

@@ -59,15 +59,15 @@ top_retry_storm).
        stated for an empty filter.
    * - full-size synthesis at 320 MHz, slow corner
      - no negative slack
-     - -598 ps worst, 4,338 failing endpoints, 493,278 cells (make synth)
-     - Found after the far atomics were merged. The worst paths run from the
-       atomic ALU's first stage (u_datapath.u_atomic.u_alu.s1_old_lanes) to its
-       result register through the byte-lane merge, and from the tracker's
-       stage 4 phase flags (u_tracker.u_table.phase) into the snoop engine's
-       job queue, the data path and the links (about -590 ps). Before the
-       merge the full size missed by 140 ps in admission, now closed
-       (admission has no failing endpoint). The clock is not relaxed; the
-       paths need another register stage in the RTL.
+     - -486 ps worst, 2,197 failing endpoints, 500,928 cells (make synth)
+     - Every failing path starts at the tracker's stage 4 flags
+       (u_tracker.u_table.phase and flags) and ends in the snoop engine's job
+       queue, the filter, the links or the data path's input registers. The
+       atomic ALU, which missed by 598 ps before its merge and its 64-bit add
+       were restructured, has no failing endpoint. Before the far atomics the
+       full size missed by 140 ps in admission, now closed (admission has no
+       failing endpoint). The clock is not relaxed; the tracker paths need
+       another register stage in the RTL.
 
 4 Not yet built or run
 ======================
@@ -82,9 +82,14 @@ The runs below have not been made or do not pass yet.
      - State
      - Reason
    * - random atomics with memory errors
-     - Not run.
-     - An NDERR line read over a dirty holder loses its data (section 5), so
-       the random test cannot hold the golden line there.
+     - Not in the suite. A probe of top_rand_reduced_atomics with +DMT=0
+       +MEM_DERR_PCT=3 +MEM_NDERR_PCT=3 (seed 15) ends with 6 testbench
+       errors. The same probe with NDERR alone (+MEM_NDERR_PCT=5, seeds 15
+       and 16) passes.
+     - The reference home expects the granule of an 8-byte AtomicSwap to stay
+       poisoned after a DERR line read, where section 11 has the swap replace
+       it. The RN-F model rejects a poisoned old value answered with RespErr
+       OK, which section 11 allows for a line stored with Poison.
    * - make coverage
      - Measures 95.8% of lines and 92.0% of branches over rtl/ (62 runs), but
        fails, so it is not part of CI.
@@ -125,28 +130,16 @@ The weaknesses below were found by probes or by reasoning. None fails a test.
      - The outputs are low in the first cycle of reset, as section 13 asks,
        at the cost of paths from a pin to pins.
    * - one error event per unit and cycle
-     - Two errors of one unit in the same cycle are logged and counted once.
+     - Two errors of one unit in the same cycle are logged and counted once,
+       except in the data path, which counts both.
      - Each error interface carries one event per cycle, where section 12.3
        counts every event.
    * - snoop engine error queue
      - Snoop responses with an unknown DBID can go unlogged.
      - The engine queues these events 4 deep and drops new ones while the
        queue is full, against section 12.3.
-   * - data path error address
-     - A DataCheck or unknown-DBID error found by the data path cannot be
-       traced to its line.
-     - The data path logs ERR_ADDR 0 for every event, as section 11 allows.
-   * - atomic with NDERR over dirty data
-     - An atomic over a line held UDP whose home-bound read returns NDERR
-       writes nothing, as section 11 asks. The holder has already sent its
-       dirty bytes and dropped the line, so they are lost and memory keeps the
-       old line (top_err_atomic_udp). Full dirty data needs no read, so only
-       partial data is at risk.
-     - The specification gives no write for this case. Writing the snooped
-       bytes with WriteNoSnpPtl, as a merge without data does, would keep
-       them.
    * - atomic throughput
-     - The buffer runs one atomic at a time, in about 12 cycles from its first
+     - The buffer runs one atomic at a time, in about 13 cycles from its first
        read to its last write.
      - The specification sets no atomic rate, and other flows keep their
        buffer ports except for those cycles.

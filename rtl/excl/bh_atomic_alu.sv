@@ -238,19 +238,15 @@ module bh_atomic_alu
   end
 
   // ===========================================================================
-  // Stage 2: operation and line merge
+  // Stage 2: add and compare
   // ===========================================================================
 
-  // Arithmetic
   // Bytes outside the window are zero in both values, so a 64-bit add and
   // compare give the window result. Flipping the window's top bit turns the
   // unsigned compare into a signed one.
-  logic     [GRANULE_BYTES*BYTE_BITS-1:0] sign_flip;
-  logic     [GRANULE_BYTES*BYTE_BITS-1:0] old_key;
-  logic     [GRANULE_BYTES*BYTE_BITS-1:0] operand_key;
-  logic                                   old_above;
-  granule_t                               sum;
-  granule_t                               granule_result;
+  logic [GRANULE_BYTES*BYTE_BITS-1:0] sign_flip;
+  logic [GRANULE_BYTES*BYTE_BITS-1:0] old_key;
+  logic [GRANULE_BYTES*BYTE_BITS-1:0] operand_key;
 
   always_comb begin
     for (int j = 0; j < GRANULE_BYTES; j++) begin
@@ -258,34 +254,112 @@ module bh_atomic_alu
     end
     old_key     = s1_old_lanes ^ sign_flip;
     operand_key = s1_operand_lanes ^ sign_flip;
-    old_above   = old_key > operand_key;
-    sum         = s1_old_lanes + s1_operand_lanes;
-    unique case (s1_select)
-      SELECT_ADD: granule_result = sum;
-      SELECT_CLR: granule_result = s1_old_lanes & ~s1_operand_lanes;
-      SELECT_EOR: granule_result = s1_old_lanes ^ s1_operand_lanes;
-      SELECT_SET: granule_result = s1_old_lanes | s1_operand_lanes;
-      SELECT_MAX: granule_result = old_above ? s1_old_lanes : s1_operand_lanes;
-      SELECT_MIN: granule_result = old_above ? s1_operand_lanes : s1_old_lanes;
-      default: granule_result = s1_operand_lanes;
-    endcase
   end
 
-  // Line merge
+  // Carry-select add
+  // Synthesis builds a plain 64-bit add as one ripple chain, which misses
+  // the clock at full size. Each 16-bit block is added with both carries in,
+  // and the block carries then pick the sums.
+  localparam int GRANULE_BITS = GRANULE_BYTES * BYTE_BITS;
+  localparam int ADD_BLOCK = 16;
+  localparam int ADD_BLOCKS = GRANULE_BITS / ADD_BLOCK;
+
+  logic [GRANULE_BITS-1:0] add_old;
+  logic [GRANULE_BITS-1:0] add_operand;
+  // The carry out of the top block is dropped, as the add is modulo 2^64
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    ADD_BLOCKS:0] block_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [GRANULE_BITS-1:0] sum;
+
+  assign add_old        = s1_old_lanes;
+  assign add_operand    = s1_operand_lanes;
+  assign block_carry[0] = 1'b0;
+
+  for (genvar k = 0; k < ADD_BLOCKS; k++) begin : g_add_block
+    logic [ADD_BLOCK-1:0] block_old;
+    logic [ADD_BLOCK-1:0] block_operand;
+    logic [  ADD_BLOCK:0] sum_carry_0;
+    logic [  ADD_BLOCK:0] sum_carry_1;
+
+    assign block_old = add_old[k*ADD_BLOCK+:ADD_BLOCK];
+    assign block_operand = add_operand[k*ADD_BLOCK+:ADD_BLOCK];
+    assign sum_carry_0 = {1'b0, block_old} + {1'b0, block_operand};
+    assign sum_carry_1 = {1'b0, block_old} + {1'b0, block_operand} + (ADD_BLOCK + 1)'(1);
+    assign sum[k*ADD_BLOCK+:ADD_BLOCK] = block_carry[k] ? sum_carry_1[ADD_BLOCK-1:0]
+        : sum_carry_0[ADD_BLOCK-1:0];
+    assign block_carry[k+1] = block_carry[k] ? sum_carry_1[ADD_BLOCK] : sum_carry_0[ADD_BLOCK];
+  end
+
+  // Stage 2 registers
+  // The operation select and the merge into the 512-bit line wait for stage
+  // 3, because the 64-bit add and compare fill stage 2 at full size.
+  logic                          s2_valid;
+  logic     [         TAG_W-1:0] s2_tag;
+  select_e                       s2_select;
+  logic     [GRANULE_BYTE_W-1:0] s2_endian_swap;
+  granule_t                      s2_old_lanes;
+  granule_t                      s2_operand_lanes;
+  granule_t                      s2_sum;
+  logic                          s2_old_above;
+  block_t                        s2_compare_result;
+  line_t                         s2_old_line;
+  logic     [    LINE_BYTES-1:0] s2_lane_mask;
+  logic     [      GRANULES-1:0] s2_new_poison;
+  logic     [      GRANULES-1:0] s2_old_value_poison;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_tag              <= s1_tag;
+      s2_select           <= s1_select;
+      s2_endian_swap      <= s1_endian_swap;
+      s2_old_lanes        <= s1_old_lanes;
+      s2_operand_lanes    <= s1_operand_lanes;
+      s2_sum              <= sum;
+      s2_old_above        <= old_key > operand_key;
+      s2_compare_result   <= s1_compare_result;
+      s2_old_line         <= s1_old_line;
+      s2_lane_mask        <= s1_lane_mask;
+      s2_new_poison       <= s1_new_poison;
+      s2_old_value_poison <= s1_old_value_poison;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: operation select and line merge
+  // ===========================================================================
+  granule_t granule_result;
   granule_t granule_ordered;
   block_t   lane_source;
   line_t    new_line;
   line_t    old_value;
 
   always_comb begin
+    unique case (s2_select)
+      SELECT_ADD: granule_result = s2_sum;
+      SELECT_CLR: granule_result = s2_old_lanes & ~s2_operand_lanes;
+      SELECT_EOR: granule_result = s2_old_lanes ^ s2_operand_lanes;
+      SELECT_SET: granule_result = s2_old_lanes | s2_operand_lanes;
+      SELECT_MAX: granule_result = s2_old_above ? s2_old_lanes : s2_operand_lanes;
+      SELECT_MIN: granule_result = s2_old_above ? s2_operand_lanes : s2_old_lanes;
+      default: granule_result = s2_operand_lanes;
+    endcase
     for (int j = 0; j < GRANULE_BYTES; j++) begin
-      granule_ordered[j] = granule_result[GRANULE_BYTE_W'(j)^s1_endian_swap];
+      granule_ordered[j] = granule_result[GRANULE_BYTE_W'(j)^s2_endian_swap];
     end
-    lane_source = (s1_select == SELECT_COMPARE) ? s1_compare_result
+    lane_source = (s2_select == SELECT_COMPARE) ? s2_compare_result
         : {BLOCK_GRANULES{granule_ordered}};
     for (int i = 0; i < LINE_BYTES; i++) begin
-      new_line[i]  = s1_lane_mask[i] ? lane_source[i%BLOCK_BYTES] : s1_old_line[i];
-      old_value[i] = s1_lane_mask[i] ? s1_old_line[i] : '0;
+      new_line[i]  = s2_lane_mask[i] ? lane_source[i%BLOCK_BYTES] : s2_old_line[i];
+      old_value[i] = s2_lane_mask[i] ? s2_old_line[i] : '0;
     end
   end
 
@@ -294,18 +368,18 @@ module bh_atomic_alu
     if (!rst_n) begin
       result_valid <= 1'b0;
     end else begin
-      result_valid <= s1_valid;
+      result_valid <= s2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      result_tag    <= s1_tag;
+    if (s2_valid) begin
+      result_tag    <= s2_tag;
       result_data   <= new_line;
-      result_poison <= s1_new_poison;
-      result_mask   <= s1_lane_mask;
+      result_poison <= s2_new_poison;
+      result_mask   <= s2_lane_mask;
       return_data   <= old_value;
-      return_poison <= s1_old_value_poison;
+      return_poison <= s2_old_value_poison;
     end
   end
 

@@ -63,7 +63,9 @@ module bh_dbuf_write
     // Error event
     output logic                     err_valid,
     output err_type_e                err_type,
-    output logic      [NODEID_W-1:0] err_src_id
+    output logic      [NODEID_W-1:0] err_src_id,
+    output logic      [   IDX_W-1:0] err_idx,
+    output logic                     err_line_known
 );
 
   localparam int HALF_BYTES = BE_W;
@@ -154,6 +156,7 @@ module bh_dbuf_write
   logic [POISON_W-1:0] new_poison;
   logic                check_error;
   logic                data_error;
+  logic                skip_fill;
 
   // Memory CompData carries no meaningful BE, so all of it is offered.
   assign offered     = is_mem_data ? '1 : flit.be;
@@ -163,7 +166,10 @@ module bh_dbuf_write
 
   assign old_valid   = byte_valid[target_line][half*HALF_BYTES+:HALF_BYTES];
   assign old_poison  = poison[target_line][half*POISON_W+:POISON_W];
-  assign write_mask  = overwrite ? offered : (offered & ~old_valid);
+  // NDERR data of an atomic's line read fills nothing, so that only snooped
+  // bytes stay valid for the partial write that replaces the operation.
+  assign skip_fill   = is_mem_data && lookup_operand_valid && (flit.resp_err == RESP_ERR_NDERR);
+  assign write_mask  = overwrite ? offered : (offered & ~old_valid & {BE_W{!skip_fill}});
 
   always_comb begin
     for (int granule = 0; granule < POISON_W; granule++) begin
@@ -295,6 +301,8 @@ module bh_dbuf_write
     rd_done_idx      <= flit.txn_id[IDX_W-1:0];
     rd_done_resp_err <= rd_err_merged;
     err_src_id       <= flit.src_id;
+    err_idx          <= flit.txn_id[IDX_W-1:0];
+    err_line_known   <= lookup_hit;
     if (!lookup_hit) begin
       err_type <= ERR_UNKNOWN_DBID;
     end else if (from_req) begin

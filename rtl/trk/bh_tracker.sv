@@ -947,6 +947,16 @@ module bh_tracker
 
   assign dat.at_idx = at_idx;
 
+  // Line of the entry named by a data path error event
+  always_comb begin
+    dat.ea_line = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (dat.ea_idx == IDX_W'(e)) begin
+        dat.ea_line = line[e];
+      end
+    end
+  end
+
   // ===========================================================================
   // Error events
   // ===========================================================================
