@@ -1,10 +1,10 @@
 # =============================================================================
-# formal.mk : SymbiYosys proofs of the link, admission, snoop and exclusives
+# formal.mk : SymbiYosys proofs of the units
 # =============================================================================
 
 FORMAL_DIR   := formal
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
-FORMAL_JOBS  ?= link_rx link_tx rsp_arb excl snp admit
+FORMAL_JOBS  ?= link_rx link_tx rsp_arb excl snp admit trk trk_done
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 
