@@ -259,6 +259,38 @@ module bh_fv_admit
   end
 
   // ===========================================================================
+  // Credits given back
+  // ===========================================================================
+  // A PCrdReturn, or a resend with AllowRetry clear, spends one credit of its
+  // type when the requester holds one
+  logic [1:0]         kind_type;
+  logic               port_use;
+  logic [COUNT_W-1:0] promised_sum;
+  logic [COUNT_W-1:0] promised_next_q;
+  logic               armed_q;
+
+  assign kind_type = req_kind < 3'd2 ? 2'd0 : req_kind < 3'd4 ? 2'd1 : 2'd2;
+  assign port_use  = rxreq.valid && rxreq.ready
+                  && ((req_kind == 3'd6 && req_pcrd_type != 2'd3
+                       && granted_q[req_src][req_pcrd_type] != '0)
+                   || (req_kind < 3'd6 && !req_allow_retry
+                       && granted_q[req_src][kind_type] != '0));
+
+  always_comb begin
+    promised_sum = '0;
+    for (int p = 0; p < NUM_POOLS; p++) promised_sum += COUNT_W'(u_admit.promised_q[p]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+    promised_next_q <= promised_sum + COUNT_W'(grant) - COUNT_W'(port_use);
+  end
+
+  // ===========================================================================
   // Grant bound
   // ===========================================================================
   // Cycles in which the watched record is owed, its type has room and the
@@ -301,6 +333,22 @@ module bh_fv_admit
     a_pool_bound :
     assert property (@(posedge clk) !rst_n || used_q[p] + promised_q[p] <= POOL_SIZE[p]);
   end
+
+  // Credits granted, entries in use and free entries make up each pool
+  for (genvar p = 0; p < NUM_POOLS; p++) begin : g_account
+    a_pool_account :
+    assert property (@(posedge clk) !rst_n
+        || used_q[p] + promised_q[p] + COUNT_W'(u_admit.pool_free[p]) == POOL_SIZE[p]);
+  end
+
+  a_grant_room :
+  assert property (@(posedge clk) !rst_n || !grant
+      || used_q[u_admit.grant_pool] + promised_q[u_admit.grant_pool]
+         + COUNT_W'(alloc_fire && req_allow_retry && admit.alloc_pool == u_admit.grant_pool)
+         < POOL_SIZE[u_admit.grant_pool]);
+
+  a_credit_one :
+  assert property (@(posedge clk) !rst_n || !armed_q || promised_sum == promised_next_q);
 
   a_alloc_free :
   assert property (@(posedge clk) !rst_n || !alloc_fire || !busy_q[free_pick]);

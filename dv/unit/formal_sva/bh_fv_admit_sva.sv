@@ -16,6 +16,10 @@ module bh_fv_admit_sva
     input logic [NUM_POOLS-1:0][COUNT_W-1:0]            used,
     input logic [NUM_POOLS-1:0][COUNT_W-1:0]            promised,
     input logic [NUM_POOLS-1:0][COUNT_W-1:0]            pool_size,
+    input logic [NUM_POOLS-1:0][COUNT_W-1:0]            pool_free,
+    input logic                                         grant_room,
+    input logic [COUNT_W-1:0]                           promised_sum,
+    input logic                                         port_use,
     input logic                                         alloc_fire,
     input logic                                         alloc_busy,
     input logic                                         grant,
@@ -40,6 +44,20 @@ module bh_fv_admit_sva
     a_pool_bound :
     assert property (@(posedge clk) disable iff (!live_q) used[p] + promised[p] <= pool_size[p]);
   end
+
+  for (genvar p = 0; p < NUM_POOLS; p++) begin : g_account
+    a_pool_account :
+    assert property (@(posedge clk) disable iff (!live_q)
+        used[p] + promised[p] + pool_free[p] == pool_size[p]);
+  end
+
+  a_grant_room :
+  assert property (@(posedge clk) disable iff (!live_q) grant |-> grant_room);
+
+  a_credit_one :
+  assert property (@(posedge clk) disable iff (!live_q)
+      1'b1 |=> promised_sum == $past(promised_sum) + COUNT_W'($past(grant))
+                               - COUNT_W'($past(port_use)));
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!live_q) alloc_fire |-> !alloc_busy);
@@ -78,6 +96,14 @@ bind bh_fv_admit bh_fv_admit_sva #(
     .used         (used_q),
     .promised     (promised_q),
     .pool_size    ({POOL_SIZE[2], POOL_SIZE[1], POOL_SIZE[0]}),
+    .pool_free    ({COUNT_W'(u_admit.pool_free[2]), COUNT_W'(u_admit.pool_free[1]),
+                    COUNT_W'(u_admit.pool_free[0])}),
+    .grant_room   (used_q[u_admit.grant_pool] + promised_q[u_admit.grant_pool]
+                   + COUNT_W'(alloc_fire && req_allow_retry
+                              && admit.alloc_pool == u_admit.grant_pool)
+                   < POOL_SIZE[u_admit.grant_pool]),
+    .promised_sum (promised_sum),
+    .port_use     (port_use),
     .alloc_fire   (alloc_fire),
     .alloc_busy   (busy_q[free_pick]),
     .grant        (grant),
