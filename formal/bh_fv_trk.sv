@@ -99,7 +99,8 @@ module bh_fv_trk
 );
 
   localparam int ENTRIES = TRACKERS + BI_ENTRIES;
-  // Shadow vectors are padded to every index value, the spare bits stay low
+  // Shadow vectors cover every index value, so that an index past the last
+  // entry reads a low bit rather than an unknown one
   localparam int SLOTS = 2 ** IDX_W;
   localparam int SET_W = $clog2(SF_SETS);
   localparam int COUNT_W = $clog2(TRACKERS + 1) + 1;
@@ -488,8 +489,8 @@ module bh_fv_trk
   assume property (@(posedge clk)
       !rst_n || (dmt_en == cfg_dmt_q && dct_en == cfg_dct_q && rxrsp1_en == cfg_rsp1_q));
 
-  // Admission: legal requests on LINE_W bits of line address, held while
-  // stalled, and never more than TRACKERS entries in use
+  // Admission offers legal requests to the first lines, holds them while
+  // stalled and never offers one with every request entry in use
   function automatic logic legal_request(input req_flit_t req);
     logic coherent_read;
     logic any_read;
@@ -540,7 +541,7 @@ module bh_fv_trk
   assume property (@(posedge clk) !rst_n || !alloc_wait_q
       || (alloc_valid && alloc_req == alloc_req_q && alloc_pool == alloc_pool_q));
 
-  // Filter: the result follows the lookup by one cycle, for its entry and set
+  // Filter result for the entry and set of the lookup
   logic [  IDX_W-1:0]     lk_idx_q;
   logic [LINE_ADDR_W-1:0] lk_line_q;
   logic                   lk_alloc_q;
@@ -598,8 +599,8 @@ module bh_fv_trk
           && rs_victim_presence != '0
           && (!rs_victim_owner_valid || rs_victim_presence[rs_victim_owner])));
 
-  // Snoop engine: one summary per job, a forwarded summary if the requester
-  // already acknowledged
+  // One summary per job. It reports forwarding only for a forwarding snoop,
+  // and must do so once the requester has acknowledged.
   m_done_job :
   assume property (@(posedge clk) !done_valid || job_out_q[done_idx]);
 
@@ -626,7 +627,7 @@ module bh_fv_trk
   m_wd :
   assume property (@(posedge clk) !wd_valid || wd_out_q[wd_idx]);
 
-  // Requesters: CompAck once per transaction, after its Comp or data
+  // One CompAck per transaction, after its Comp or data
   m_ack0 :
   assume property (@(posedge clk) !(rsp0_valid && rsp0_flit.opcode == RSP_COMP_ACK)
       || (int'(rsp0_flit.txn_id) < ENTRIES && ack_owed_q[ack0_idx] && granted_q[ack0_idx]));

@@ -384,7 +384,7 @@ module tb_fv_trk;
     wd_resp_err = random_err();
     excl_pass = $urandom_range(1);
 
-    // Requesters: CompAcks on either channel, snoop responses beside them
+    // CompAcks on either channel, snoop responses beside them
     ack_ready = u_harness.ack_owed_q & u_harness.granted_q;
     ack_first = pick(ack_ready);
     rsp0_flit = '0;
