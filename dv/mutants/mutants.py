@@ -13,6 +13,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -133,12 +134,12 @@ def candidates(unit):
 
 def shuffled(items, seed):
     # shuf with a fixed random source keeps the draw repeatable
-    source = os.path.join(ROOT, "dv", "mutants", "seed.txt")
-    with open(source, "w") as handle:
-        handle.write((str(seed) * 4096)[:65536])
-    text = "\n".join(str(index) for index in range(len(items)))
-    order = subprocess.run(["shuf", "--random-source=" + source], input=text, text=True,
-                           capture_output=True, check=True).stdout.split()
+    with tempfile.NamedTemporaryFile("w", suffix=".seed") as source:
+        source.write((str(seed) * 4096)[:65536])
+        source.flush()
+        text = "\n".join(str(index) for index in range(len(items)))
+        order = subprocess.run(["shuf", "--random-source=" + source.name], input=text,
+                               text=True, capture_output=True, check=True).stdout.split()
     return [items[int(index)] for index in order]
 
 
