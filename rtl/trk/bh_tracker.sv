@@ -24,9 +24,7 @@ module bh_tracker
           bh_dat_if.tracker                  dat,
           bh_excl_if.tracker                 excl,
           bh_rsp_chan_if.mon                 rxrsp0,
-          // verilator lint_off UNUSEDSIGNAL
           bh_rsp_chan_if.mon                 rxrsp1,
-          // verilator lint_on UNUSEDSIGNAL
           bh_rsp_chan_if.src                 txrsp,
           bh_cfg_if.user                     cfg,
           bh_err_if.src                      err
@@ -96,7 +94,6 @@ module bh_tracker
   req_info_t                    info_slot          [SLOTS];
   req_class_e                   cls_slot           [SLOTS];
   plan_t                        plan_slot          [SLOTS];
-  flags_t                       flags_slot         [SLOTS];
   pool_e                        pool_slot          [SLOTS];
   logic       [      IDX_W-1:0] bi_owner_slot      [SLOTS];
   logic       [    NUM_RNF-1:0] e_presence_slot    [SLOTS];
@@ -112,7 +109,6 @@ module bh_tracker
       assign info_slot[e] = info[e];
       assign cls_slot[e] = cls[e];
       assign plan_slot[e] = plan[e];
-      assign flags_slot[e] = flags[e];
       assign pool_slot[e] = pool[e];
       assign bi_owner_slot[e] = bi_owner[e];
       assign e_presence_slot[e] = e_presence[e];
@@ -122,7 +118,6 @@ module bh_tracker
       assign info_slot[e] = '0;
       assign cls_slot[e] = CLS_UNSUPPORTED;
       assign plan_slot[e] = '0;
-      assign flags_slot[e] = '0;
       assign pool_slot[e] = POOL_SHARED;
       assign bi_owner_slot[e] = '0;
       assign e_presence_slot[e] = '0;
@@ -252,8 +247,13 @@ module bh_tracker
   // ===========================================================================
   // Stage 4 decision
   // ===========================================================================
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                 bi_free_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   [  IDX_W-1:0] bi_free_idx;
+  logic                 bi_open;
+  logic                 bi_reserved;
   logic                 req_retire_valid;
   logic                 req_pick_valid;
   logic   [  IDX_W-1:0] req_pick_idx;
@@ -308,8 +308,8 @@ module bh_tracker
       .busy         (query_busy[2]),
       .way_dropped  (way_dropped),
       .set_released (set_released),
-      .bi_free      (bi_free_valid),
-      .bi_retiring  (bi_retire_valid),
+      .bi_open      (bi_open),
+      .bi_reserved  (bi_reserved),
       .dmt_en       (cfg.dmt_en),
       .dct_en       (cfg.dct_en),
       .excl_pass    (excl.check_pass),
@@ -500,8 +500,12 @@ module bh_tracker
       .bi_free_idx     (bi_free_idx),
       .bi_retire_valid (bi_retire_valid),
       .bi_retire_idx   (bi_retire_idx),
+      .s4_valid        (s4_valid),
+      .s4_idx          (s4_idx),
+      .s4_replay       (d_phase == PH_READY),
       .bi_wait_push    (s4_valid && d_bi_wait),
-      .bi_wait_idx     (s4_idx),
+      .bi_open         (bi_open),
+      .bi_reserved     (bi_reserved),
       .wake_bi_free    (wake_bi_free)
   );
 
@@ -644,31 +648,52 @@ module bh_tracker
   );
 
   // ===========================================================================
-  // CompAck
+  // CompAck, one per RSP channel
   // ===========================================================================
-  logic                ack_seen;
-  logic [ TXNID_W-1:0] ack_txn_id;
-  logic [NODEID_W-1:0] ack_src_id;
-  logic                ack_known;
-  logic                ack_valid;
-  logic [   IDX_W-1:0] ack_idx;
+  logic      [ ENTRIES-1:0] ack_wait;
+  logic      [   SLOTS-1:0] ack_wait_slot;
+  logic                     ack_seen      [2];
+  logic      [ TXNID_W-1:0] ack_txn_id    [2];
+  logic      [NODEID_W-1:0] ack_src_id    [2];
+  logic                     ack_known     [2];
+  logic                     ack_valid     [2];
+  logic      [   IDX_W-1:0] ack_idx       [2];
+  logic                     ack_channel   [2];
+  rsp_flit_t                ack_flit      [2];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ack_seen <= 1'b0;
-    end else begin
-      ack_seen <= rxrsp0.valid && rxrsp0.ready && (rxrsp0.flit.opcode == RSP_COMP_ACK);
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_ack_wait
+    assign ack_wait[e] = flags[e].ack;
+  end
+
+  assign ack_wait_slot  = SLOTS'(ack_wait);
+  assign ack_channel[0] = rxrsp0.valid && rxrsp0.ready;
+  assign ack_channel[1] = rxrsp1.valid && rxrsp1.ready;
+  assign ack_flit[0]    = rxrsp0.flit;
+  assign ack_flit[1]    = rxrsp1.flit;
+
+  for (genvar c = 0; c < 2; c++) begin : g_ack
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ack_seen[c] <= 1'b0;
+      end else begin
+        ack_seen[c] <= ack_channel[c] && (ack_flit[c].opcode == RSP_COMP_ACK);
+      end
     end
+
+    always_ff @(posedge clk) begin
+      ack_txn_id[c] <= ack_flit[c].txn_id;
+      ack_src_id[c] <= ack_flit[c].src_id;
+    end
+
+    assign ack_idx[c] = IDX_W'(ack_txn_id[c]);
   end
 
-  always_ff @(posedge clk) begin
-    ack_txn_id <= rxrsp0.flit.txn_id;
-    ack_src_id <= rxrsp0.flit.src_id;
-  end
-
-  assign ack_idx   = IDX_W'(ack_txn_id);
-  assign ack_known = (int'(ack_txn_id) < TRACKERS) && flags_slot[ack_idx].ack;
-  assign ack_valid = ack_seen && ack_known;
+  // A second CompAck for one DBID in the same cycle is a duplicate
+  assign ack_known[0] = (int'(ack_txn_id[0]) < TRACKERS) && ack_wait_slot[ack_idx[0]];
+  assign ack_known[1] = (int'(ack_txn_id[1]) < TRACKERS) && ack_wait_slot[ack_idx[1]]
+                     && !(ack_seen[0] && (ack_txn_id[0] == ack_txn_id[1]));
+  assign ack_valid[0] = ack_seen[0] && ack_known[0];
+  assign ack_valid[1] = ack_seen[1] && ack_known[1];
 
   // ===========================================================================
   // Table
@@ -762,8 +787,10 @@ module bh_tracker
       .wr_comp_idx      (mem.wr_comp_idx),
       .cd_done_valid    (dat.cd_done_valid),
       .cd_done_idx      (dat.cd_done_idx),
-      .ack_valid        (ack_valid),
-      .ack_idx          (ack_idx),
+      .ack0_valid       (ack_valid[0]),
+      .ack0_idx         (ack_idx[0]),
+      .ack1_valid       (ack_valid[1]),
+      .ack1_idx         (ack_idx[1]),
       .snp_take         (snp_take),
       .snp_idx          (snp_idx),
       .mem_take         (mem_take),
@@ -950,36 +977,59 @@ module bh_tracker
   // ===========================================================================
   // Error events
   // ===========================================================================
+  // Every event of a cycle is counted. The lowest type gives the address and
+  // source, and bad requests rank below unknown DBIDs and memory writes.
+  logic                    ev_bad_request;
+  logic                    ev_ack0;
+  logic                    ev_ack1;
+  logic                    ev_mem_write;
+  logic [ERR_EVENTS_W-1:0] ev_count;
+  logic [   ERR_TYPES-1:0] ev_types;
+
+  assign ev_bad_request = s4_valid && d_unsupported;
+  assign ev_ack0 = ack_seen[0] && !ack_known[0];
+  assign ev_ack1 = ack_seen[1] && !ack_known[1];
+  assign ev_mem_write = mem.wr_comp_valid && ((mem.wr_comp_resp_err == RESP_ERR_DERR)
+                                           || (mem.wr_comp_resp_err == RESP_ERR_NDERR));
+  assign ev_count = ERR_EVENTS_W'(ev_bad_request) + ERR_EVENTS_W'(ev_ack0)
+                  + ERR_EVENTS_W'(ev_ack1) + ERR_EVENTS_W'(ev_mem_write);
+  always_comb begin
+    ev_types = '0;
+    ev_types[ERR_BAD_REQUEST] = ev_bad_request;
+    ev_types[ERR_UNKNOWN_DBID] = ev_ack0 || ev_ack1;
+    ev_types[ERR_MEM_WRITE] = ev_mem_write;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err.valid    <= 1'b0;
-      err.err_type <= ERR_NONE;
-      err.addr     <= '0;
-      err.src_id   <= '0;
+      err.valid     <= 1'b0;
+      err.count     <= '0;
+      err.type_mask <= '0;
+      err.err_type  <= ERR_NONE;
+      err.addr      <= '0;
+      err.src_id    <= '0;
     end else begin
-      err.valid <= 1'b0;
-      if (ack_seen && !ack_known) begin
-        err.valid    <= 1'b1;
-        err.err_type <= ERR_UNKNOWN_DBID;
-        err.addr     <= '0;
-        err.src_id   <= ack_src_id;
-      end else if (s4_valid && d_unsupported) begin
-        err.valid    <= 1'b1;
+      err.valid     <= (ev_count != '0);
+      err.count     <= ev_count;
+      err.type_mask <= ev_types;
+      if (ev_bad_request) begin
         err.err_type <= ERR_BAD_REQUEST;
         err.addr     <= {s4_line, LINE_OFFSET_W'(0)};
         err.src_id   <= s4_info.src_id;
-      end else if (mem.wr_comp_valid
-                   && ((mem.wr_comp_resp_err == RESP_ERR_DERR)
-                    || (mem.wr_comp_resp_err == RESP_ERR_NDERR))) begin
-        err.valid    <= 1'b1;
+      end else if (ev_ack0) begin
+        err.err_type <= ERR_UNKNOWN_DBID;
+        err.addr     <= '0;
+        err.src_id   <= ack_src_id[0];
+      end else if (ev_ack1) begin
+        err.err_type <= ERR_UNKNOWN_DBID;
+        err.addr     <= '0;
+        err.src_id   <= ack_src_id[1];
+      end else if (ev_mem_write) begin
         err.err_type <= ERR_MEM_WRITE;
         err.addr     <= {line_slot[mem.wr_comp_idx], LINE_OFFSET_W'(0)};
         err.src_id   <= snf_node_id;
       end
     end
   end
-
-  assign err.count     = ERR_EVENTS_W'(err.valid);
-  assign err.type_mask = err_type_bit(err.valid, err.err_type);
 
 endmodule

@@ -31,8 +31,12 @@ module bh_trk_alloc
     input  logic [IDX_W-1:0] bi_retire_idx,
 
     // Requests waiting for a BI entry
+    input  logic               s4_valid,
+    input  logic [  IDX_W-1:0] s4_idx,
+    input  logic               s4_replay,
     input  logic               bi_wait_push,
-    input  logic [  IDX_W-1:0] bi_wait_idx,
+    output logic               bi_open,
+    output logic               bi_reserved,
     output logic [ENTRIES-1:0] wake_bi_free
 );
 
@@ -50,6 +54,18 @@ module bh_trk_alloc
   logic [    Q_W-1:0] queue_count;
   logic               queue_pop;
   logic [  IDX_W-1:0] queue_front;
+
+  localparam int BI_W = $clog2(BI_ENTRIES + 1);
+
+  logic [TRACKERS-1:0] reserved;
+  logic [    BI_W-1:0] free_count;
+  logic [    BI_W-1:0] free_next;
+  logic [    BI_W-1:0] held_count;
+  logic [    BI_W-1:0] held_next;
+  logic                spare;
+  logic                s4_held;
+  logic                s4_drop;
+  logic [     Q_W-1:0] queue_next;
 
   // ===========================================================================
   // Free entry pick for the next cycle
@@ -90,7 +106,7 @@ module bh_trk_alloc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alloc_idx     <= '0;
-      bi_free_valid <= 1'b0;
+      bi_free_valid <= 1'b1;
       bi_free_idx   <= IDX_W'(TRACKERS);
       release_valid <= 1'b0;
       release_pool  <= POOL_SHARED;
@@ -106,9 +122,13 @@ module bh_trk_alloc
   // ===========================================================================
   // BI wait queue
   // ===========================================================================
-  assign queue_pop = bi_retire_valid && (queue_count != '0);
+  // A free entry is held for each woken waiter until its lookup comes back
+  // to stage 4, so a newer miss cannot take it first. A newer miss may only
+  // use an entry that is neither held nor wanted by the queue.
+  assign s4_held   = s4_valid && (int'(s4_idx) < TRACKERS) && reserved[PTR_W'(s4_idx)];
+  assign s4_drop   = s4_held && !s4_replay;
+  assign queue_pop = spare && (queue_count != '0);
 
-  // Head read as a select over the used slots only
   always_comb begin
     queue_front = '0;
     for (int q = 0; q < TRACKERS; q++) begin
@@ -125,11 +145,21 @@ module bh_trk_alloc
     end
   end
 
+  assign bi_reserved = s4_held;
+  assign free_next   = free_count - BI_W'(bi_valid) + BI_W'(bi_retire_valid);
+  assign held_next   = held_count + BI_W'(queue_pop) - BI_W'(s4_drop);
+  assign queue_next  = queue_count + Q_W'(bi_wait_push) - Q_W'(queue_pop);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_head  <= '0;
       queue_tail  <= '0;
       queue_count <= '0;
+      free_count  <= BI_W'(BI_ENTRIES);
+      held_count  <= '0;
+      spare       <= 1'b1;
+      bi_open     <= 1'b1;
+      reserved    <= '0;
     end else begin
       if (bi_wait_push) begin
         queue_tail <= (queue_tail == PTR_W'(TRACKERS - 1)) ? '0 : queue_tail + 1'b1;
@@ -137,13 +167,23 @@ module bh_trk_alloc
       if (queue_pop) begin
         queue_head <= (queue_head == PTR_W'(TRACKERS - 1)) ? '0 : queue_head + 1'b1;
       end
-      queue_count <= queue_count + Q_W'(bi_wait_push) - Q_W'(queue_pop);
+      queue_count <= queue_next;
+      free_count  <= free_next;
+      held_count  <= held_next;
+      spare       <= (free_next > held_next);
+      bi_open     <= (free_next > held_next) && (queue_next == '0);
+      if (s4_drop) begin
+        reserved[PTR_W'(s4_idx)] <= 1'b0;
+      end
+      if (queue_pop) begin
+        reserved[PTR_W'(queue_front)] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (bi_wait_push) begin
-      queue[queue_tail] <= bi_wait_idx;
+      queue[queue_tail] <= s4_idx;
     end
   end
 

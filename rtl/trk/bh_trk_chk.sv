@@ -26,6 +26,9 @@ module bh_trk_chk
     input logic      [      IDX_W-1:0] alloc_idx,
     input logic                        bi_valid,
     input logic      [      IDX_W-1:0] bi_idx,
+    input logic                        bi_free_valid,
+    input logic                        bi_open,
+    input logic                        bi_reserved,
     input logic                        req_retire_valid,
     input logic      [      IDX_W-1:0] req_retire_idx,
     input logic                        bi_retire_valid,
@@ -100,6 +103,10 @@ module bh_trk_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bi_valid |-> (!live[bi_idx] && (int'(bi_idx) >= TRACKERS)))
   else $error("back-invalidation entry %0d not free", bi_idx);
+
+  a_bi_held_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (bi_open || bi_reserved) |-> bi_free_valid)
+  else $error("back-invalidation entry offered while none is free");
 
   a_release_live :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -196,6 +203,9 @@ bind bh_tracker bh_trk_chk #(
     .alloc_idx       (alloc_idx),
     .bi_valid        (bi_valid),
     .bi_idx          (bi_free_idx),
+    .bi_free_valid   (bi_free_valid),
+    .bi_open         (bi_open),
+    .bi_reserved     (bi_reserved),
     .req_retire_valid(req_retire_valid),
     .req_retire_idx  (req_retire_idx),
     .bi_retire_valid (bi_retire_valid),

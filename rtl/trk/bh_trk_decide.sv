@@ -28,8 +28,8 @@ module bh_trk_decide
     input logic      [SF_WAYS-1:0] busy,
     input logic                    way_dropped,
     input logic                    set_released,
-    input logic                    bi_free,
-    input logic                    bi_retiring,
+    input logic                    bi_open,
+    input logic                    bi_reserved,
     input logic                    dmt_en,
     input logic                    dct_en,
     input logic                    excl_pass,
@@ -127,12 +127,10 @@ module bh_trk_decide
       end else if (victim_valid) begin
         // The decision goes ahead on the victim way. Its actions stay blocked
         // until the back-invalidation hands the way over.
-        if (bi_free) begin
+        if (bi_reserved || bi_open) begin
           bi_start = 1'b1;
           unpin    = has_pin;
           proceed  = 1'b1;
-        end else if (bi_retiring) begin
-          phase = PH_READY;
         end else begin
           phase   = PH_WAIT_BI_FREE;
           bi_wait = 1'b1;

@@ -95,8 +95,10 @@ module bh_trk_table
     input logic      [IDX_W-1:0] wr_comp_idx,
     input logic                  cd_done_valid,
     input logic      [IDX_W-1:0] cd_done_idx,
-    input logic                  ack_valid,
-    input logic      [IDX_W-1:0] ack_idx,
+    input logic                  ack0_valid,
+    input logic      [IDX_W-1:0] ack0_idx,
+    input logic                  ack1_valid,
+    input logic      [IDX_W-1:0] ack1_idx,
 
     // Channel transfers
     input logic             snp_take,
@@ -217,7 +219,7 @@ module bh_trk_table
       if (cd_done_valid && (cd_done_idx == ME)) begin
         clear_mask.cd_wait = 1'b1;
       end
-      if (ack_valid && (ack_idx == ME)) begin
+      if ((ack0_valid && (ack0_idx == ME)) || (ack1_valid && (ack1_idx == ME))) begin
         clear_mask.ack = 1'b1;
       end
 

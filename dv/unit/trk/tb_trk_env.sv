@@ -57,9 +57,6 @@ module tb_trk_env
   bh_excl_if #(.NUM_RNF(NUM_RNF)) excl ();
   bh_rsp_chan_if rxrsp ();
   bh_rsp_chan_if rxrsp1 ();
-  assign rxrsp1.valid = 1'b0;
-  assign rxrsp1.ready = 1'b1;
-  assign rxrsp1.flit  = '0;
   bh_rsp_chan_if txrsp ();
   bh_cfg_if cfg ();
   bh_err_if err ();
@@ -977,26 +974,49 @@ module tb_trk_env
     end
   end
 
-  // CompAck and write data drivers
+  // CompAck and write data drivers. Up to two CompAcks leave per cycle, one
+  // on each RSP channel, and a lone one takes either channel.
+  bit one_channel;
+  int acks_dual;
+
+  function automatic rsp_flit_t ack_flit(input int key);
+    rsp_flit_t f;
+    f        = '0;
+    f.opcode = RSP_COMP_ACK;
+    f.src_id = NODEID_W'(txns[key].src);
+    f.tgt_id = HOME_ID;
+    f.txn_id = TXNID_W'(txns[key].idx);
+    return f;
+  endfunction
+
   always @(negedge clk) begin
+    int picked[$];
+    picked.delete();
     rxrsp.valid  <= 1'b0;
+    rxrsp1.valid <= 1'b0;
     dat.wd_valid <= 1'b0;
-    for (int i = 0; i < ack_pending.size(); i++) begin
+    for (int i = 0; (i < ack_pending.size()) && (picked.size() < (one_channel ? 1 : 2)); i++) begin
       if ((ack_pending[i].ready_cycle <= cycle) && !txns[ack_pending[i].key].hold_ack) begin
-        rsp_flit_t f;
-        int        key;
-        key = ack_pending[i].key;
-        ack_pending.delete(i);
-        f        = '0;
-        f.opcode = RSP_COMP_ACK;
-        f.src_id = NODEID_W'(txns[key].src);
-        f.tgt_id = HOME_ID;
-        f.txn_id = TXNID_W'(txns[key].idx);
-        rxrsp.valid <= 1'b1;
-        rxrsp.flit  <= f;
-        txns[key].ack_sent = 1'b1;
-        break;
+        picked.push_back(i);
       end
+    end
+    if (picked.size() == 2) begin
+      acks_dual++;
+    end
+    for (int n = picked.size() - 1; n >= 0; n--) begin
+      int key;
+      bit second;
+      key = ack_pending[picked[n]].key;
+      ack_pending.delete(picked[n]);
+      second = (picked.size() == 2) ? (n == 1) : (!one_channel && $urandom_range(0, 1));
+      if (second) begin
+        rxrsp1.valid <= 1'b1;
+        rxrsp1.flit  <= ack_flit(key);
+      end else begin
+        rxrsp.valid <= 1'b1;
+        rxrsp.flit  <= ack_flit(key);
+      end
+      txns[key].ack_sent = 1'b1;
     end
     if ((wd_pending.size() > 0) && (wd_pending[0].ready_cycle <= cycle)) begin
       wd_event_t wd;
@@ -1012,7 +1032,8 @@ module tb_trk_env
     end
   end
 
-  assign rxrsp.ready = 1'b1;
+  assign rxrsp.ready  = 1'b1;
+  assign rxrsp1.ready = 1'b1;
 
   // ===========================================================================
   // Exclusive monitor model
@@ -1058,8 +1079,17 @@ module tb_trk_env
       released++;
     end
     if (rst_n && err.valid) begin
-      errs_logged++;
+      errs_logged += int'(err.count);
       err_types[int'(err.err_type)] = 1;
+      for (int t = 0; t < ERR_TYPES; t++) begin
+        if (err.type_mask[t]) begin
+          err_types[t] = 1;
+        end
+      end
+      if ((err.count == '0) || !err.type_mask[err.err_type]) begin
+        fail($sformatf("error event count %0d type mask %h type %0d", err.count, err.type_mask,
+                       err.err_type));
+      end
       last_err_addr = err.addr;
       last_err_src  = err.src_id;
     end
@@ -1335,6 +1365,10 @@ module tb_trk_env
     snp_hold          = 0;
     rxrsp.valid       = 1'b0;
     rxrsp.flit        = '0;
+    rxrsp1.valid      = 1'b0;
+    rxrsp1.flit       = '0;
+    one_channel       = 0;
+    acks_dual         = 0;
     sf.rs_valid       = 1'b0;
     snp.done_valid    = 1'b0;
     mem.rd_done_valid = 1'b0;

@@ -778,8 +778,12 @@
       end
       $display("random: %0d requests, %0d snoop jobs (%0d back-invalidations), %0d memory requests",
                accepted, snp_jobs.size(), bi_jobs, mem_reqs.size());
+      $display("random: %0d cycles with a CompAck on each RSP channel", acks_dual);
       if (bi_jobs == 0) begin
         fail("no back-invalidation happened");
+      end
+      if (acks_dual == 0) begin
+        fail("no cycle used both RSP channels");
       end
     end
   endtask
@@ -953,6 +957,224 @@
     mem_latency = 10;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Two CompAcks in one cycle, one on each RSP channel
+  // ---------------------------------------------------------------------------
+  int ack_pair_cycles;
+  int ack_with_summary;
+  int err_count_max;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.ack_valid[0] && dut.ack_valid[1]) begin
+      ack_pair_cycles++;
+    end
+    if (rst_n && dut.res_valid && ((dut.ack_valid[0] && (dut.ack_idx[0] == dut.res_idx))
+                                || (dut.ack_valid[1] && (dut.ack_idx[1] == dut.res_idx)))) begin
+      ack_with_summary++;
+    end
+    if (rst_n && err.valid && (int'(err.count) > err_count_max)) begin
+      err_count_max = int'(err.count);
+    end
+  end
+
+  task automatic test_ack_pair();
+    int   keys[4];
+    int   errs_before;
+    txn_t stray;
+    reset_dut();
+    ack_pair_cycles = 0;
+    err_count_max   = 0;
+    for (int i = 0; i < 4; i++) begin
+      send(i + 1, REQ_READ_SHARED, LINE_A + line_t'(i), keys[i], 0, 1);
+    end
+    repeat (40) @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      if (!txns[keys[i]].got_data || !dut.live[txns[keys[i]].idx]) begin
+        fail("read not waiting for its CompAck");
+      end
+    end
+    // Released together, so the driver sends them two by two
+    for (int i = 0; i < 4; i++) begin
+      txns[keys[i]].hold_ack = 0;
+    end
+    wait_quiet();
+    if (ack_pair_cycles != 2) begin
+      fail($sformatf("%0d cycles with two CompAcks, expected 2", ack_pair_cycles));
+    end
+    if (errs_logged != 0) begin
+      fail("CompAck pair logged an error");
+    end
+
+    // Two CompAcks for free entries in one cycle are two events
+    for (int n = 0; n < 2; n++) begin
+      stray                      = '{default: 0};
+      stray.src                  = 3 + n;
+      stray.txn                  = 4000 + n;
+      stray.idx                  = 5 + n;
+      txns[txn_key(3 + n, 4000 + n)] = stray;
+    end
+    errs_before = errs_logged;
+    ack_pending.push_back('{ready_cycle: cycle, key: txn_key(3, 4000)});
+    ack_pending.push_back('{ready_cycle: cycle, key: txn_key(4, 4001)});
+    repeat (6) @(posedge clk);
+    if ((errs_logged != errs_before + 2) || (err_count_max != 2)) begin
+      fail($sformatf("two unknown CompAcks gave %0d events, at most %0d in a cycle",
+                     errs_logged - errs_before, err_count_max));
+    end
+    if (!err_types.exists(int'(ERR_UNKNOWN_DBID))) begin
+      fail("unknown CompAck not typed");
+    end
+    if (dut.live != '0) begin
+      fail("stray CompAcks changed an entry");
+    end
+
+    // The same DBID on both channels: one completes it and one is unknown
+    send(1, REQ_READ_SHARED, LINE_B, keys[0], 0, 1);
+    repeat (40) @(posedge clk);
+    errs_before = errs_logged;
+    ack_pending.push_back('{ready_cycle: cycle, key: keys[0]});
+    txns[keys[0]].hold_ack = 0;
+    repeat (6) @(posedge clk);
+    if (errs_logged != errs_before + 1) begin
+      fail($sformatf("duplicate CompAck in one cycle gave %0d events", errs_logged - errs_before));
+    end
+    wait_quiet();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CompAck in the cycle of its own entry's last snoop summary
+  // ---------------------------------------------------------------------------
+  task automatic test_ack_summary();
+    int k;
+    reset_dut(1, 1);
+    ack_with_summary = 0;
+    for (int c = 0; c < 2; c++) begin
+      line_t l;
+      l = LINE_A + line_t'(c);
+      cache[2][l] = CS_UD;
+      sf_preload(l, NUM_RNF'(1) << 2, 1, 2, 1);
+      one_channel = (c == 0);
+      // The forwarded data reaches the requester before the owner answers
+      snp_hold = 1;
+      send(1, REQ_READ_SHARED, l, k, 0, 1);
+      repeat (30) @(posedge clk);
+      if (!txns[k].got_data || (snp_pending.size() != 1)) begin
+        fail("forwarded data or held snoop response missing");
+      end
+      @(posedge clk);
+      snp_hold          = 0;
+      txns[k].hold_ack  = 0;
+      snp_pending[0].ready_cycle = cycle;
+      foreach (ack_pending[i]) begin
+        ack_pending[i].ready_cycle = cycle;
+      end
+      wait_quiet();
+      if (ack_with_summary != c + 1) begin
+        fail("CompAck and snoop summary did not meet in one cycle");
+      end
+      expect_data(k, RESP_SC);
+      expect_state(2, l, CS_SD);
+      expect_filter(l, 1, (NUM_RNF'(1) << 1) | (NUM_RNF'(1) << 2), 1, 2, 1);
+    end
+    one_channel = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // More dirty-victim misses than back-invalidation entries
+  // ---------------------------------------------------------------------------
+  // Stage 4 outcome of each request, seen from outside the decision
+  int bi_push_cycle [int];
+  int bi_push_order [$];
+  int bi_start_order[$];
+  int bi_start_cycle[int];
+  int bi_born       [int];
+  int bi_life_max;
+  int bi_queue_jumps;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.s4_valid && dut.d_bi_wait) begin
+      bi_push_cycle[int'(dut.s4_idx)] = cycle;
+      bi_push_order.push_back(int'(dut.s4_idx));
+    end
+    if (rst_n && dut.bi_valid) begin
+      if (bi_push_cycle.exists(int'(dut.s4_idx))) begin
+        bi_start_order.push_back(int'(dut.s4_idx));
+      end else if (bi_push_order.size() != bi_start_order.size()) begin
+        bi_queue_jumps++;
+      end
+      bi_start_cycle[int'(dut.s4_idx)] = cycle;
+      bi_born[int'(dut.bi_free_idx)] = cycle;
+    end
+    if (rst_n && dut.bi_retire_valid && bi_born.exists(int'(dut.bi_retire_idx))) begin
+      int life;
+      life = cycle - bi_born[int'(dut.bi_retire_idx)];
+      if (life > bi_life_max) begin
+        bi_life_max = life;
+      end
+    end
+  end
+
+  localparam int REPLAY_CYCLES = 8;
+
+  task automatic test_bi_queue();
+    int misses;
+    int keys  [$];
+    int k;
+    int bound;
+    misses = 2 * BI_ENTRIES + 4;
+    reset_dut();
+    bi_push_cycle.delete();
+    bi_push_order.delete();
+    bi_start_order.delete();
+    bi_start_cycle.delete();
+    bi_born.delete();
+    bi_life_max    = 0;
+    bi_queue_jumps = 0;
+    mem_latency    = 40;
+    // Every way of each set holds a line that one requester has dirty
+    for (int s = 0; s < misses; s++) begin
+      for (int w = 0; w < SF_WAYS; w++) begin
+        line_t l;
+        int    rnf;
+        l   = line_in_set(s, w);
+        rnf = (s + w) % NUM_RNF;
+        cache[rnf][l] = CS_UD;
+        sf_preload(l, NUM_RNF'(1) << rnf, 1, rnf, 1);
+      end
+    end
+    for (int s = 0; s < misses; s++) begin
+      send((s + 3) % NUM_RNF, REQ_READ_SHARED, line_in_set(s, 200), k);
+      keys.push_back(k);
+    end
+    wait_quiet(20000);
+    foreach (keys[i]) begin
+      expect_data(keys[i], RESP_UC);
+    end
+    $display("bi_queue: %0d misses, %0d waited, longest back-invalidation %0d cycles", misses,
+             bi_push_order.size(), bi_life_max);
+    if (bi_push_order.size() < misses - BI_ENTRIES) begin
+      fail($sformatf("only %0d misses waited for an entry", bi_push_order.size()));
+    end
+    if (bi_start_order != bi_push_order) begin
+      fail("waiters did not start their back-invalidations in queue order");
+    end
+    if (bi_queue_jumps != 0) begin
+      fail($sformatf("%0d misses took an entry ahead of the queue", bi_queue_jumps));
+    end
+    bound = ((TRACKERS + BI_ENTRIES - 1) / BI_ENTRIES) * bi_life_max + TRACKERS * REPLAY_CYCLES;
+    foreach (bi_push_order[i]) begin
+      int idx;
+      int wait_cycles;
+      idx = bi_push_order[i];
+      wait_cycles = bi_start_cycle[idx] - bi_push_cycle[idx];
+      if (wait_cycles > bound) begin
+        fail($sformatf("entry %0d waited %0d cycles for a back-invalidation entry, bound %0d", idx,
+                       wait_cycles, bound));
+      end
+    end
+    mem_latency = 10;
+  endtask
+
   // ===========================================================================
   // Test selection
   // ===========================================================================
@@ -988,6 +1210,9 @@
       "bi_copy_back": test_bi_copy_back();
       "reset_mid":    test_reset_mid();
       "stream":       test_stream(count);
+      "ack_pair":     test_ack_pair();
+      "ack_summary":  test_ack_summary();
+      "bi_queue":     test_bi_queue();
       default: begin
         test_rs_miss();
         test_ru_sharers();
@@ -1005,6 +1230,9 @@
         test_atomic();
         test_bi_copy_back();
         test_reset_mid();
+        test_ack_pair();
+        test_ack_summary();
+        test_bi_queue();
       end
     endcase
     if (errors == 0) begin
