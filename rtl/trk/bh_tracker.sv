@@ -368,9 +368,10 @@ module bh_tracker
   // ===========================================================================
   // Stage 4 bypass
   // ===========================================================================
-  // A request that starts a back-invalidation is blocked, so the bypass sends
-  // the new back-invalidation's data line and snoop in its place. This keeps
-  // the victim snoop off the arbiters, which shortens every evicting miss.
+  // The decision is registered and offered to the channels in the next cycle
+  // ahead of the arbiters. A request that starts a back-invalidation is
+  // blocked, so the bypass carries the new back-invalidation's data line and
+  // snoop in its place.
   logic                        byp_valid;
   logic      [      IDX_W-1:0] byp_idx;
   logic      [LINE_ADDR_W-1:0] byp_line;
@@ -389,31 +390,11 @@ module bh_tracker
   assign byp_presence = d_bi_start ? s4_victim_presence : d_e_presence;
   assign byp_owner    = d_bi_start ? s4_victim_owner : d_e_owner;
 
-  // Flags left after the bypass
-  logic   s4_la_taken;
-  logic   s4_snp_taken;
-  logic   s4_mem_taken;
-  flags_t byp_left;
   flags_t s4_flags;
   flags_t bi_flags;
 
-  always_comb begin
-    byp_left = byp_flags;
-    if (s4_la_taken) begin
-      byp_left.la = 1'b0;
-    end
-    if (s4_snp_taken) begin
-      byp_left.snp      = 1'b0;
-      byp_left.snp_wait = 1'b1;
-    end
-    if (s4_mem_taken) begin
-      byp_left.mem_rd  = 1'b0;
-      byp_left.rd_wait = !byp_plan.rd_dmt;
-    end
-  end
-
-  assign s4_flags = d_bi_start ? d_flags : byp_left;
-  assign bi_flags = byp_left;
+  assign s4_flags = d_flags;
+  assign bi_flags = bi_start_flags;
 
   // ===========================================================================
   // Hazard chains, pins and free entries
@@ -488,7 +469,6 @@ module bh_tracker
       .clk             (clk),
       .rst_n           (rst_n),
       .live            (live),
-      .alloc_valid     (s1_fire),
       .alloc_idx       (alloc_idx),
       .req_retire_valid(req_retire_valid),
       .req_retire_idx  (req_retire_idx),
@@ -734,6 +714,8 @@ module bh_tracker
       .demote_idx       (demote_idx),
       .wake             (wake),
       .bi_unblock       (wake_bi_owner),
+      .byp_valid        (byp_valid),
+      .byp_idx          (byp_idx),
       .s4_valid         (s4_valid),
       .s4_idx           (s4_idx),
       .s4_phase         (d_phase),
@@ -746,14 +728,12 @@ module bh_tracker
       .s4_e_owner       (d_e_owner),
       .s4_e_dirty       (d_e_dirty),
       .s4_listed        (d_listed),
-      .s4_has_line      (s4_la_taken && !d_bi_start),
       .s4_bi_block      (d_bi_start),
       .bi_valid         (bi_valid),
       .bi_idx           (bi_free_idx),
       .bi_qos           (s4_info.qos),
       .bi_flags         (bi_flags),
       .bi_plan          (bi_plan),
-      .bi_has_line      (s4_la_taken),
       .bi_e_presence    (s4_victim_presence),
       .bi_e_owner_valid (s4_victim_owner_valid),
       .bi_e_owner       (s4_victim_owner),
@@ -886,9 +866,6 @@ module bh_tracker
       .s4_plan          (byp_plan),
       .s4_e_presence    (byp_presence),
       .s4_e_owner       (byp_owner),
-      .s4_la_taken      (s4_la_taken),
-      .s4_snp_taken     (s4_snp_taken),
-      .s4_mem_taken     (s4_mem_taken),
       .snp_take         (snp_take),
       .snp_idx          (snp_idx),
       .mem_take         (mem_take),

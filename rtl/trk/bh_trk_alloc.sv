@@ -15,7 +15,6 @@ module bh_trk_alloc
     input logic [ENTRIES-1:0] live,
 
     // Request entries
-    input  logic              alloc_valid,
     output logic  [IDX_W-1:0] alloc_idx,
     input  logic              req_retire_valid,
     input  logic  [IDX_W-1:0] req_retire_idx,
@@ -70,38 +69,51 @@ module bh_trk_alloc
   // ===========================================================================
   // Free entry pick for the next cycle
   // ===========================================================================
+  // The entries offered this cycle are skipped whether or not they are taken,
+  // which keeps the allocation strobes out of the priority search. An offered
+  // entry is offered again only when no other entry is free.
+  logic                req_other;
+  logic [   IDX_W-1:0] req_other_idx;
+  logic                bi_other;
+  logic [   IDX_W-1:0] bi_other_idx;
+  logic                bi_offer_left;
+
   always_comb begin
     live_next = live;
-    if (alloc_valid) begin
-      live_next[alloc_idx] = 1'b1;
-    end
-    if (bi_valid) begin
-      live_next[bi_free_idx] = 1'b1;
-    end
     if (req_retire_valid) begin
       live_next[req_retire_idx] = 1'b0;
     end
     if (bi_retire_valid) begin
       live_next[bi_retire_idx] = 1'b0;
     end
+    live_next[alloc_idx]   = 1'b1;
+    live_next[bi_free_idx] = 1'b1;
   end
 
   always_comb begin
-    req_pick      = '0;
-    bi_pick_valid = 1'b0;
-    bi_pick       = '0;
+    req_other     = 1'b0;
+    req_other_idx = '0;
+    bi_other      = 1'b0;
+    bi_other_idx  = '0;
     for (int e = TRACKERS - 1; e >= 0; e--) begin
       if (!live_next[e]) begin
-        req_pick = IDX_W'(e);
+        req_other     = 1'b1;
+        req_other_idx = IDX_W'(e);
       end
     end
     for (int e = ENTRIES - 1; e >= TRACKERS; e--) begin
       if (!live_next[e]) begin
-        bi_pick_valid = 1'b1;
-        bi_pick       = IDX_W'(e);
+        bi_other     = 1'b1;
+        bi_other_idx = IDX_W'(e);
       end
     end
   end
+
+  assign bi_offer_left = bi_free_valid && !bi_valid;
+  assign req_pick = req_other ? req_other_idx : alloc_idx;
+  assign bi_pick = bi_other ? bi_other_idx : bi_free_idx;
+  assign bi_pick_valid = bi_other || bi_offer_left
+                      || (bi_retire_valid && (bi_retire_idx == bi_free_idx));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

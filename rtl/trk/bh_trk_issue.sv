@@ -46,20 +46,17 @@ module bh_trk_issue
     input logic       [    ENTRIES-1:0] done,
 
     // Stage 4 bypass
-    input  logic                        s4_valid,
-    input  logic      [      IDX_W-1:0] s4_idx,
-    input  logic      [LINE_ADDR_W-1:0] s4_line,
-    input  req_info_t                   s4_info,
+    input logic                        s4_valid,
+    input logic      [      IDX_W-1:0] s4_idx,
+    input logic      [LINE_ADDR_W-1:0] s4_line,
+    input req_info_t                   s4_info,
     // Only the flags that can bypass are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  flags_t                      s4_flags,
+    input flags_t                      s4_flags,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  plan_t                       s4_plan,
-    input  logic      [    NUM_RNF-1:0] s4_e_presence,
-    input  logic      [      RNF_W-1:0] s4_e_owner,
-    output logic                        s4_la_taken,
-    output logic                        s4_snp_taken,
-    output logic                        s4_mem_taken,
+    input plan_t                       s4_plan,
+    input logic      [    NUM_RNF-1:0] s4_e_presence,
+    input logic      [      RNF_W-1:0] s4_e_owner,
 
     // Transfers
     output logic             snp_take,
@@ -179,6 +176,9 @@ module bh_trk_issue
   logic               at_arb_valid;
   logic [  IDX_W-1:0] at_arb_idx;
 
+  logic               la_arb_take;
+  logic               snp_arb_take;
+  logic               mem_arb_take;
   logic               la_bypass;
   logic               snp_bypass;
   logic               mem_bypass;
@@ -261,7 +261,7 @@ module bh_trk_issue
       .clk  (clk),
       .rst_n(rst_n),
       .req  (want_snp),
-      .take (snp_take),
+      .take (snp_arb_take),
       .hold (1'b0),
       .valid(snp_arb_valid),
       .idx  (snp_arb_idx)
@@ -274,7 +274,7 @@ module bh_trk_issue
       .clk  (clk),
       .rst_n(rst_n),
       .req  (want_mem),
-      .take (mem_take),
+      .take (mem_arb_take),
       .hold (1'b0),
       .valid(mem_arb_valid),
       .idx  (mem_arb_idx)
@@ -287,7 +287,7 @@ module bh_trk_issue
       .clk  (clk),
       .rst_n(rst_n),
       .req  (want_la),
-      .take (la_take),
+      .take (la_arb_take),
       .hold (1'b0),
       .valid(la_arb_valid),
       .idx  (la_arb_idx)
@@ -348,15 +348,62 @@ module bh_trk_issue
   // ===========================================================================
   // Stage 4 bypass
   // ===========================================================================
-  // A stage 4 request goes straight out when nobody waits for the channel.
-  // If the channel stalls it, the entry flag takes over and stays presented.
-  assign la_bypass = s4_valid && s4_flags.la && !la_arb_valid;
-  assign s4_la_taken = la_bypass && la_ready;
-  assign snp_bypass = s4_valid && s4_flags.snp && (!s4_flags.la || s4_la_taken) && !snp_arb_valid;
-  assign s4_snp_taken = snp_bypass && job_ready;
-  assign mem_bypass   = s4_valid && s4_flags.mem_rd && (!s4_flags.la || s4_la_taken)
-                     && !mem_arb_valid;
-  assign s4_mem_taken = mem_bypass && req_ready;
+  // The stage 4 actions are registered and offered in the next cycle ahead of
+  // the arbiters, but only on a channel that was idle and not stalled in the
+  // decision cycle, so a waiting entry loses at most one cycle to it. The
+  // entry's flags are already in the table, so an offer that is not taken
+  // falls back to the arbiter.
+  logic                        s5_valid;
+  logic      [      IDX_W-1:0] s5_idx;
+  logic      [LINE_ADDR_W-1:0] s5_line;
+  req_info_t                   s5_info;
+  plan_t                       s5_plan;
+  logic      [    NUM_RNF-1:0] s5_presence;
+  logic      [      RNF_W-1:0] s5_owner;
+  logic                        s5_la;
+  logic                        s5_snp;
+  logic                        s5_mem;
+  logic                        la_go;
+  logic                        snp_go;
+  logic                        mem_go;
+  logic                        la_byp_taken;
+  logic                        snp_byp_taken;
+  logic                        mem_byp_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s5_valid <= 1'b0;
+      la_go    <= 1'b0;
+      snp_go   <= 1'b0;
+      mem_go   <= 1'b0;
+    end else begin
+      s5_valid <= s4_valid;
+      la_go    <= !la_arb_valid && !(la_valid && !la_ready);
+      snp_go   <= !snp_arb_valid && !(job_valid && !job_ready);
+      mem_go   <= !mem_arb_valid && !(req_valid && !req_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid) begin
+      s5_idx      <= s4_idx;
+      s5_line     <= s4_line;
+      s5_info     <= s4_info;
+      s5_plan     <= s4_plan;
+      s5_presence <= s4_e_presence;
+      s5_owner    <= s4_e_owner;
+      s5_la       <= s4_flags.la;
+      s5_snp      <= s4_flags.snp;
+      s5_mem      <= s4_flags.mem_rd;
+    end
+  end
+
+  assign la_bypass     = s5_valid && s5_la && la_go;
+  assign la_byp_taken  = la_bypass && la_ready;
+  assign snp_bypass    = s5_valid && s5_snp && snp_go && (!s5_la || la_byp_taken);
+  assign snp_byp_taken = snp_bypass && job_ready;
+  assign mem_bypass    = s5_valid && s5_mem && mem_go && (!s5_la || la_byp_taken);
+  assign mem_byp_taken = mem_bypass && req_ready;
 
   // Whatever is presented and stalled stays presented
   always_ff @(posedge clk) begin
@@ -380,12 +427,16 @@ module bh_trk_issue
   // ===========================================================================
   // Data line allocation
   // ===========================================================================
+  logic [IDX_W-1:0] la_sel;
+
+  assign la_sel      = (la_held && want_la_slot[la_held_idx]) ? la_held_idx : la_arb_idx;
+  assign la_arb_take = la_arb_valid && !la_bypass && la_ready;
+  assign la_take     = la_arb_take || la_byp_taken;
+  assign la_idx      = la_bypass ? s5_idx : la_sel;
   assign la_valid    = la_arb_valid || la_bypass;
-  assign la_idx      = (la_held && want_la_slot[la_held_idx]) ? la_held_idx : la_arb_idx;
-  assign la_idx_out  = la_bypass ? s4_idx : la_idx;
+  assign la_idx_out  = la_idx;
   assign la_reserved = (int'(la_idx_out) >= TRACKERS);
-  assign la_pair     = la_bypass ? is_atomic(s4_info.opcode) : (cls_slot[la_idx] == CLS_ATOMIC);
-  assign la_take     = la_arb_valid && la_ready;
+  assign la_pair     = la_bypass ? is_atomic(s5_info.opcode) : (cls_slot[la_sel] == CLS_ATOMIC);
 
   // ===========================================================================
   // Snoop jobs
@@ -399,23 +450,24 @@ module bh_trk_issue
   logic                       job_fwd;
 
   assign snp_sel = (snp_held && want_snp_slot[snp_held_idx]) ? snp_held_idx : snp_arb_idx;
-  assign snp_idx = snp_sel;
-  assign snp_take = snp_arb_valid && job_ready;
+  assign snp_arb_take = snp_arb_valid && !snp_bypass && job_ready;
+  assign snp_take = snp_arb_take || snp_byp_taken;
+  assign snp_idx = job_idx;
 
   assign job_valid = snp_arb_valid || snp_bypass;
-  assign job_idx = snp_bypass ? s4_idx : snp_sel;
-  assign job_opcode = snp_bypass ? s4_plan.snp_opcode : plan_slot[snp_sel].snp_opcode;
-  assign job_line = snp_bypass ? s4_line : line_slot[snp_sel];
-  assign snp_src = snp_bypass ? s4_info.src_id : info_slot[snp_sel].src_id;
+  assign job_idx = snp_bypass ? s5_idx : snp_sel;
+  assign job_opcode = snp_bypass ? s5_plan.snp_opcode : plan_slot[snp_sel].snp_opcode;
+  assign job_line = snp_bypass ? s5_line : line_slot[snp_sel];
+  assign snp_src = snp_bypass ? s5_info.src_id : info_slot[snp_sel].src_id;
   assign job_fwd = (job_opcode == SNP_SHARED_FWD) || (job_opcode == SNP_UNIQUE_FWD);
   assign job_fwd_nid = job_fwd ? snp_src : '0;
-  assign job_fwd_txn_id = !job_fwd ? '0 : snp_bypass ? s4_info.txn_id : info_slot[snp_sel].txn_id;
-  assign job_qos = snp_bypass ? s4_info.qos : info_slot[snp_sel].qos;
+  assign job_fwd_txn_id = !job_fwd ? '0 : snp_bypass ? s5_info.txn_id : info_slot[snp_sel].txn_id;
+  assign job_qos = snp_bypass ? s5_info.qos : info_slot[snp_sel].qos;
   assign job_ret_to_src = 1'b0;
   assign job_dngtsd = 1'b0;
-  assign snp_presence = snp_bypass ? s4_e_presence : e_presence_slot[snp_sel];
-  assign snp_owner = snp_bypass ? s4_e_owner : e_owner_slot[snp_sel];
-  assign snp_target = snp_bypass ? s4_plan.snp_target : plan_slot[snp_sel].snp_target;
+  assign snp_presence = snp_bypass ? s5_presence : e_presence_slot[snp_sel];
+  assign snp_owner = snp_bypass ? s5_owner : e_owner_slot[snp_sel];
+  assign snp_target = snp_bypass ? s5_plan.snp_target : plan_slot[snp_sel].snp_target;
 
   assign snp_requester_bit = (int'(snp_src) < NUM_RNF) ? (NUM_RNF'(1) << RNF_W'(snp_src)) : '0;
 
@@ -439,18 +491,19 @@ module bh_trk_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign mem_sel           = (mem_held && want_mem_slot[mem_held_idx]) ? mem_held_idx : mem_arb_idx;
-  assign mem_idx           = mem_sel;
-  assign mem_is_rd         = want_mem_rd_slot[mem_sel];
-  assign mem_take          = mem_arb_valid && req_ready;
+  assign mem_arb_take      = mem_arb_valid && !mem_bypass && req_ready;
+  assign mem_take          = mem_arb_take || mem_byp_taken;
+  assign mem_idx           = req_idx;
+  assign mem_is_rd         = sel_rd;
 
-  assign mem_info          = mem_bypass ? s4_info : info_slot[mem_sel];
-  assign mem_plan          = mem_bypass ? s4_plan : plan_slot[mem_sel];
+  assign mem_info          = mem_bypass ? s5_info : info_slot[mem_sel];
+  assign mem_plan          = mem_bypass ? s5_plan : plan_slot[mem_sel];
   assign sel_rd            = mem_bypass || want_mem_rd_slot[mem_sel];
   assign sel_dmt           = sel_rd && mem_plan.rd_dmt;
 
   assign req_valid         = mem_arb_valid || mem_bypass;
-  assign req_idx           = mem_bypass ? s4_idx : mem_sel;
-  assign req_line          = mem_bypass ? s4_line : line_slot[mem_sel];
+  assign req_idx           = mem_bypass ? s5_idx : mem_sel;
+  assign req_line          = mem_bypass ? s5_line : line_slot[mem_sel];
   assign req_qos           = mem_info.qos;
   assign req_return_nid    = sel_dmt ? mem_info.src_id : node_id;
   assign req_return_txn_id = sel_dmt ? mem_info.txn_id : TXNID_W'(req_idx);

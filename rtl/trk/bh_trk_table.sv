@@ -29,6 +29,8 @@ module bh_trk_table
     input logic [  IDX_W-1:0] demote_idx,
     input logic [ENTRIES-1:0] wake,
     input logic [ENTRIES-1:0] bi_unblock,
+    input logic               byp_valid,
+    input logic [  IDX_W-1:0] byp_idx,
 
     // Stage 4 decision
     input logic                 s4_valid,
@@ -43,7 +45,6 @@ module bh_trk_table
     input logic   [  RNF_W-1:0] s4_e_owner,
     input logic                 s4_e_dirty,
     input logic                 s4_listed,
-    input logic                 s4_has_line,
     input logic                 s4_bi_block,
 
     // Back-invalidation allocation
@@ -52,7 +53,6 @@ module bh_trk_table
     input logic   [  QOS_W-1:0] bi_qos,
     input flags_t               bi_flags,
     input plan_t                bi_plan,
-    input logic                 bi_has_line,
     input logic   [NUM_RNF-1:0] bi_e_presence,
     input logic                 bi_e_owner_valid,
     input logic   [  RNF_W-1:0] bi_e_owner,
@@ -172,13 +172,23 @@ module bh_trk_table
     flags_t flags_next;
     logic   active;
     logic   bi_block;
+    logic   byp_hold;
 
     assign hit_s1  = s1_fire && (s1_idx == ME);
     assign hit_s4  = s4_valid && (s4_idx == ME);
     assign hit_bi  = bi_valid && (bi_idx == ME);
     assign hit_res = res_valid && (res_idx == ME);
     assign hit_wd  = wd_valid && (wd_idx == ME);
-    assign active  = (phase[e] == PH_ACTIVE) && !bi_block;
+    assign active  = (phase[e] == PH_ACTIVE) && !bi_block && !byp_hold;
+
+    // The arbiters leave an entry alone in the cycle that the bypass offers it
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        byp_hold <= 1'b0;
+      end else begin
+        byp_hold <= byp_valid && (byp_idx == ME);
+      end
+    end
 
     // -------------------------------------------------------------------------
     // Flag updates
@@ -293,9 +303,6 @@ module bh_trk_table
         if (hit_s4) begin
           phase[e] <= s4_phase;
           bi_block <= s4_bi_block;
-          if (s4_has_line) begin
-            has_line[e] <= 1'b1;
-          end
         end
         if (la_take && (la_idx == ME)) begin
           has_line[e] <= 1'b1;
@@ -313,7 +320,7 @@ module bh_trk_table
         end
         if (hit_bi) begin
           phase[e]    <= PH_ACTIVE;
-          has_line[e] <= bi_has_line;
+          has_line[e] <= 1'b0;
           data_err[e] <= RESP_ERR_OK;
         end
         if (hit_s1) begin

@@ -26,10 +26,10 @@
             || (r.idx != txns[k].idx)) begin
         fail("ReadShared miss memory request fields");
       end
-      // Allocation is cycle 1, so the memory request must leave in cycle 4
-      if (r.cycle - txns[k].alloc_cycle != 3) begin
+      // Allocation is cycle 1 and the decision is held a cycle, so cycle 5
+      if (r.cycle - txns[k].alloc_cycle != 4) begin
         fail($sformatf(
-             "memory request %0d cycles after allocation, expected 3", r.cycle - txns[k].alloc_cycle
+             "memory request %0d cycles after allocation, expected 4", r.cycle - txns[k].alloc_cycle
              ));
       end
     end
@@ -377,9 +377,9 @@
     wait_quiet();
     if (count_snp(LINE_A, SNP_SHARED_FWD) != 1) begin
       fail("no SnpSharedFwd");
-    end else if (snp_jobs[0].cycle - txns[k1].alloc_cycle != 3) begin
+    end else if (snp_jobs[0].cycle - txns[k1].alloc_cycle != 4) begin
       fail($sformatf(
-           "forwarded snoop %0d cycles after allocation, expected 3",
+           "forwarded snoop %0d cycles after allocation, expected 4",
            snp_jobs[0].cycle - txns[k1].alloc_cycle
            ));
     end
