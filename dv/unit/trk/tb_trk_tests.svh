@@ -922,20 +922,66 @@
   // ---------------------------------------------------------------------------
   // Address-disjoint ReadShared stream into full sets, 40-cycle memory
   // ---------------------------------------------------------------------------
+  // Occupancy of request entries, back-invalidation entries and data lines
+  bit  occ_on;
+  int  occ_cycles;
+  real occ_req_sum;
+  real occ_bi_sum;
+  real occ_line_sum;
+  int  occ_req_max;
+  int  occ_bi_max;
+  int  occ_line_max;
+
+  always @(posedge clk) begin
+    if (rst_n && occ_on) begin
+      int req_live;
+      int bi_live;
+      int lines;
+      req_live = $countones(dut.live[TRACKERS-1:0]);
+      bi_live  = $countones(dut.live[ENTRIES-1:TRACKERS]);
+      lines    = DATA_LINES - free_lines;
+      occ_cycles++;
+      occ_req_sum += req_live;
+      occ_bi_sum += bi_live;
+      occ_line_sum += lines;
+      occ_req_max  = (req_live > occ_req_max) ? req_live : occ_req_max;
+      occ_bi_max   = (bi_live > occ_bi_max) ? bi_live : occ_bi_max;
+      occ_line_max = (lines > occ_line_max) ? lines : occ_line_max;
+    end
+  end
+
   task automatic test_stream(input int count);
     int  k;
     int  start;
     int  cycles;
+    int  mesh;
     real rate;
     reset_dut();
-    mem_latency = 40;
+    // Mesh delay each way: snoop out and back, data to the requester, CompAck
+    if (!$value$plusargs("MESH=%d", mesh)) begin
+      mesh = 0;
+    end
+    mem_latency = 40 + mesh;
+    snp_latency = (mesh > 0) ? 2 * mesh + 3 : 6;
+    ack_delay   = (mesh > 0) ? mesh + 2 : 2;
+    occ_on      = 0;
+    occ_cycles  = 0;
+    occ_req_sum = 0;
+    occ_bi_sum  = 0;
+    occ_line_sum = 0;
+    occ_req_max = 0;
+    occ_bi_max  = 0;
+    occ_line_max = 0;
     start       = cycle;
     for (int i = 0; i < count; i++) begin
       while ((accepted - released) >= TRACKERS - 2) begin
         @(posedge clk);
       end
+      // Every set is full from here on
+      occ_on = (i >= 64 * SF_WAYS + 200);
       send(i % NUM_RNF, REQ_READ_SHARED, line_in_set(i % 64, i / 64 + 1), k);
     end
+    occ_on = 0;
     cycles = cycle - start;
     wait_quiet(20000);
     rate = real'(count) / real'(cycles);
@@ -950,11 +996,18 @@
       foreach (outcomes[o]) begin
         $display("  stage 4 outcome %s: %0d", o, outcomes[o]);
       end
+      if (occ_cycles > 0) begin
+        $display("  full sets, mesh %0d: request entries %0.1f (peak %0d), BI entries %0.1f (peak %0d), data lines %0.1f (peak %0d)",
+                 mesh, occ_req_sum / occ_cycles, occ_req_max, occ_bi_sum / occ_cycles, occ_bi_max,
+                 occ_line_sum / occ_cycles, occ_line_max);
+      end
     end
     if ((TRACKERS >= FULL_TRACKERS) && (rate < 0.95)) begin
       fail("acceptance below 0.95 per cycle");
     end
     mem_latency = 10;
+    snp_latency = 6;
+    ack_delay   = 2;
   endtask
 
   // ---------------------------------------------------------------------------
