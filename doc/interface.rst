@@ -1045,6 +1045,31 @@ When every holder has answered and the memory has returned Comp, the way is
 rewritten for the new line and the request continues. When every way of the set
 is pinned, the request waits (section 7).
 
+A miss that needs a back-invalidation entry while none is free joins a queue
+of such misses in the order of their decisions. Whenever an entry is free and
+not held for an earlier waiter, the head of the queue is woken and the entry is
+held for it until its lookup returns to the decision. A miss that finds the
+queue non-empty joins its tail even when an entry is free, and only woken
+waiters take held entries. A woken waiter that no longer needs a victim (its
+line now hits, or its set became fully pinned) releases the held entry to the
+next waiter.
+
+The wait is bounded as follows. Let L_BI be the longest life of a
+back-invalidation (from its decision until its entry is free again) and R the
+time from a wake to the waiter's decision (4 cycles without contention, at most
+8 in the unit tests). At most TRACKERS - 1 request entries wait ahead of a
+miss, and every entry that frees goes to them in order, so the miss starts its
+back-invalidation within
+
+   ceil(TRACKERS / BI_ENTRIES) x L_BI + TRACKERS x R
+
+cycles of joining the queue. The second term covers waiters that release their
+held entry and is reached only if each of them does so in turn. With dirty
+victims, 40-cycle memory and 4-cycle mesh delays, L_BI is 60 to 80 cycles, so
+the bound is 4 x 80 + 96 x 8 = 1,088 cycles at full size and 4 x 80 + 16 x 8 =
+448 cycles at reduced size. The unit tests trk_bi_queue and trk_full_bi_queue
+(make test) measure L_BI and check every wait against the bound.
+
 5.11 Completion
 ---------------
 
@@ -1052,6 +1077,13 @@ A transaction completes, and lets the next request on its line start, only when
 it has every snoop response, its CompAck if one is expected, the Comp of every
 memory write it issued, a ReadReceipt for a DMT read without CompAck, and has
 sent all of its own data flits.
+
+The slice takes one CompAck on each of RXRSP0 and RXRSP1 in every cycle, for
+the same or different entries. A CompAck may arrive in the same cycle as the
+last snoop response of its own transaction, and both count towards
+completion. A CompAck whose TxnID is not an entry waiting for one is logged as
+ERR_UNKNOWN_DBID and changes nothing. Two such CompAcks in one cycle are two
+error events, and so is the second of two CompAcks for one entry in one cycle.
 
 5.12 Message sequences
 ----------------------
@@ -1195,7 +1227,9 @@ kinds of credit: L-Credit and P-Credit" and "QoS (Quality of Service)".
 
 Request entries fall into three pools. A request of a class with a reserve
 takes a reserve entry while one is free and a shared entry otherwise.
-Back-invalidation entries are separate and are not granted.
+Back-invalidation entries are separate and are not granted. The shared pool
+and BI_ENTRIES are sized for the acceptance target with a full filter
+(section 14.1).
 
 =================================  =========  ==============  ===========  ========
 Class                              PCrdType   Reserve         Full size    Reduced
@@ -1414,6 +1448,11 @@ The other obligations are listed below.
        RespErr is OK.
    * - link
      - Credits returned within 8 cycles (section 4.1).
+   * - rates
+     - Each RN-F takes one DAT flit and sends one RSP flit per cycle, and an
+       RSP flit that waits takes either RXRSP channel that holds a credit.
+       The acceptance target (section 14) assumes reads from at least four
+       RN-Fs, so that no requester's own channels limit the rate.
 
 10 SN-F obligations
 ===================
@@ -1446,7 +1485,9 @@ The SN-F must meet the rules below.
      - Requests to one line are performed in the order they arrive.
    * - throughput
      - One request accepted per cycle, with its latency pipelined. No retry,
-       because every request from the slice has AllowRetry 0.
+       because every request from the slice has AllowRetry 0. For DMT the
+       SN-F delivers two DAT flits per cycle towards the requesters, which
+       the acceptance target (section 14) assumes.
    * - data checks
      - DataCheck generated on every flit sent, and Poison kept with the data.
    * - link
@@ -1719,12 +1760,12 @@ snoops answered within 8 cycles.
      - Definition
      - Conditions
    * - idle latency, filter miss
-     - The ReadNoSnp leaves with MEM_TXREQFLITV high no later than cycle 5 of
-       an accepted ReadShared (6 cycles or less)
+     - The ReadNoSnp leaves with MEM_TXREQFLITV high no more than 6 cycles
+       after the cycle in which RXREQFLITV carried the ReadShared
      - idle slice, links in RUN, credits held
    * - idle latency, single-owner hit
-     - The SnpSharedFwd leaves with TXSNPFLITV high no later than cycle 5 of
-       an accepted ReadShared (6 cycles or less)
+     - The SnpSharedFwd leaves with TXSNPFLITV high no more than 6 cycles
+       after the cycle in which RXREQFLITV carried the ReadShared
      - idle slice, one other RN-F owns the line
    * - acceptance rate
      - A new request is accepted (not retried) on at least 95% of 20,000
@@ -1736,6 +1777,81 @@ snoops answered within 8 cycles.
      - Every retried request is granted a P-credit within 1,024 cycles of its
        RetryAck, whatever its QoS
      - the saturation load of section 8.4
+
+14.1 Budget with a full filter
+------------------------------
+
+With every way valid, each address-disjoint ReadShared misses, takes a victim
+way and back-invalidates its line. In the acceptance test the victim has one
+holder, which got UC from an earlier read and is therefore the owner. The cost
+of one such read at the ports is listed below, with the rate that 0.95 reads
+per cycle need.
+
+==========================================  ====================  ==========  ==========
+Resource                                    Per read              Needed      Provided
+==========================================  ====================  ==========  ==========
+RXREQ                                       1 request             0.95        1
+TXSNP                                       1 SnpCleanInvalid     0.95        1
+RXRSP0 and RXRSP1                           1 SnpResp, 1 CompAck  1.9         2
+memory TXREQ                                1 ReadNoSnp (DMT)     0.95        1
+DMT data, SN-F to requesters                2 CompData flits      1.9         2 (sec. 10)
+filter bank port, spread over 4 banks       1 read, 1 write       0.48        1 per bank
+==========================================  ====================  ==========  ==========
+
+The entries and data lines are held for the lifetimes below, counted at the
+conditions of the acceptance test (mesh delay 4 cycles each way, memory
+latency 40 cycles, one RSP flit per cycle from each RN-F). A back-invalidation
+lives from its decision in cycle 4 until its entry is free again.
+
+==============================================  ======
+Back-invalidation step                          Cycles
+==============================================  ======
+decision to SnpCleanInvalid FLITV               2
+mesh to the holder, and its answer              5
+mesh back                                       4
+SnpResp to snoop summary at the tracker         2
+summary to free entry                           3
+L_BI                                            16
+==============================================  ======
+
+A read lives from its allocation in cycle 1 until its entry is free again. It
+waits for its back-invalidation, because the victim way is handed over only
+when the holder has answered.
+
+==============================================  ======
+Read step                                       Cycles
+==============================================  ======
+allocation to decision                          3
+back-invalidation                               16
+way handed over to ReadNoSnp FLITV              2
+memory latency                                  40
+mesh to the requester                           4
+CompAck sent and mesh back                      5
+CompAck to free entry                           3
+read life                                       73
+==============================================  ======
+
+At 0.95 reads per cycle the pools then need the following, so no size has to
+change.
+
+=======================  ===========================  ======  =========
+Resource                 Need at 0.95 per cycle       Need    Size
+=======================  ===========================  ======  =========
+back-invalidation        0.95 x 16                    15.2    24
+shared request entries   0.95 x 73                    69.4    84
+data lines               0.95 x 14 (owner victims)    13.3    32 (2 kept for back-invalidations)
+=======================  ===========================  ======  =========
+
+The unit test trk_full_stream_mesh4 (make test) runs the tracker at full size
+with these delays and one read per cycle into full sets, and measured 71
+request entries, 15 back-invalidation entries and 14 data lines in use, which
+matches the arithmetic at a rate of 1.0.
+
+A victim with several holders costs one SNP flit and one SnpResp per holder. A
+dirty victim adds a SnpRespData (two DAT flits on RXDAT), a WriteNoSnpFull
+with two DAT flits on the memory TXDAT and a Comp, and L_BI grows to 60 to 80
+cycles. BI_ENTRIES then allow about 24 / 70 = 0.34 such misses per cycle, and
+further misses wait in order (section 5.10). These cases carry no target.
 
 15 Design decisions
 ===================
