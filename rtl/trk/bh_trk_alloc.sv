@@ -76,6 +76,7 @@ module bh_trk_alloc
   logic [   IDX_W-1:0] req_other_idx;
   logic                bi_other;
   logic [   IDX_W-1:0] bi_other_idx;
+  logic [   IDX_W-1:0] bi_offset;
   logic                bi_offer_left;
 
   always_comb begin
@@ -90,24 +91,25 @@ module bh_trk_alloc
     live_next[bi_free_idx] = 1'b1;
   end
 
-  always_comb begin
-    req_other     = 1'b0;
-    req_other_idx = '0;
-    bi_other      = 1'b0;
-    bi_other_idx  = '0;
-    for (int e = TRACKERS - 1; e >= 0; e--) begin
-      if (!live_next[e]) begin
-        req_other     = 1'b1;
-        req_other_idx = IDX_W'(e);
-      end
-    end
-    for (int e = ENTRIES - 1; e >= TRACKERS; e--) begin
-      if (!live_next[e]) begin
-        bi_other     = 1'b1;
-        bi_other_idx = IDX_W'(e);
-      end
-    end
-  end
+  bh_trk_first #(
+      .N    (TRACKERS),
+      .IDX_W(IDX_W)
+  ) u_req_first (
+      .bits (~live_next[TRACKERS-1:0]),
+      .valid(req_other),
+      .idx  (req_other_idx)
+  );
+
+  bh_trk_first #(
+      .N    (BI_ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_bi_first (
+      .bits (~live_next[ENTRIES-1:TRACKERS]),
+      .valid(bi_other),
+      .idx  (bi_offset)
+  );
+
+  assign bi_other_idx = IDX_W'(TRACKERS) + bi_offset;
 
   assign bi_offer_left = bi_free_valid && !bi_valid;
   assign req_pick = req_other ? req_other_idx : alloc_idx;

@@ -24,26 +24,34 @@ module bh_trk_rr_arb #(
   logic             masked_any;
   logic [IDX_W-1:0] masked_idx;
   logic [IDX_W-1:0] plain_idx;
+  // Same as valid, which is taken from the request vector directly
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             plain_any;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             held;
   logic [IDX_W-1:0] held_idx;
 
-  assign masked     = req & mask;
-  assign masked_any = |masked;
-  assign valid      = |req;
+  assign masked = req & mask;
+  assign valid  = |req;
 
   // Lowest set bit, above the last grant first
-  always_comb begin
-    masked_idx = '0;
-    plain_idx  = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (masked[i]) begin
-        masked_idx = IDX_W'(i);
-      end
-      if (req[i]) begin
-        plain_idx = IDX_W'(i);
-      end
-    end
-  end
+  bh_trk_first #(
+      .N    (N),
+      .IDX_W(IDX_W)
+  ) u_masked (
+      .bits (masked),
+      .valid(masked_any),
+      .idx  (masked_idx)
+  );
+
+  bh_trk_first #(
+      .N    (N),
+      .IDX_W(IDX_W)
+  ) u_plain (
+      .bits (req),
+      .valid(plain_any),
+      .idx  (plain_idx)
+  );
 
   // A stalled pick stays presented while it still asks
   assign req_slots = SLOTS'(req);

@@ -1,4 +1,5 @@
 rtl/trk/bh_trk_pkg.sv
+rtl/trk/bh_trk_first.sv
 rtl/trk/bh_trk_rr_arb.sv
 rtl/trk/bh_trk_hazard.sv
 rtl/trk/bh_trk_pins.sv
