@@ -1823,12 +1823,12 @@ Read step                                       Cycles
 ==============================================  ======
 allocation to decision                          3
 back-invalidation                               16
-way handed over to ReadNoSnp FLITV              2
+way handed over to ReadNoSnp FLITV              3
 memory latency                                  40
 mesh to the requester                           4
 CompAck sent and mesh back                      5
 CompAck to free entry                           3
-read life                                       73
+read life                                       74
 ==============================================  ======
 
 At 0.95 reads per cycle the pools then need the following, so no size has to
@@ -1838,12 +1838,12 @@ change.
 Resource                 Need at 0.95 per cycle       Need    Size
 =======================  ===========================  ======  =========
 back-invalidation        0.95 x 16                    15.2    24
-shared request entries   0.95 x 73                    69.4    84
+shared request entries   0.95 x 74                    70.3    84
 data lines               0.95 x 14 (owner victims)    13.3    32 (2 kept for back-invalidations)
 =======================  ===========================  ======  =========
 
 The unit test trk_full_stream_mesh4 (make test) runs the tracker at full size
-with these delays and one read per cycle into full sets, and measured 71
+with these delays and one read per cycle into full sets, and measured 72
 request entries, 15 back-invalidation entries and 14 data lines in use, which
 matches the arithmetic at a rate of 1.0.
 

@@ -182,12 +182,16 @@ module bh_trk_issue
   logic               la_bypass;
   logic               snp_bypass;
   logic               mem_bypass;
-  logic               la_held;
-  logic               snp_held;
-  logic               mem_held;
-  logic [  IDX_W-1:0] la_held_idx;
-  logic [  IDX_W-1:0] snp_held_idx;
-  logic [  IDX_W-1:0] mem_held_idx;
+  logic               la_busy_next;
+  logic               snp_busy_next;
+  logic               mem_busy_next;
+  // Only the three channels with a bypass read their next-cycle state
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               cd_busy_next;
+  logic               rsp_busy_next;
+  logic               up_busy_next;
+  logic               at_busy_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign want_mem = want_mem_rd | want_mem_wr;
 
@@ -201,9 +205,6 @@ module bh_trk_issue
   logic       [      SLOTS-1:0] e_owner_valid_slot;
   logic       [      SLOTS-1:0] e_dirty_slot;
   logic       [      SLOTS-1:0] has_line_slot;
-  logic       [      SLOTS-1:0] want_la_slot;
-  logic       [      SLOTS-1:0] want_snp_slot;
-  logic       [      SLOTS-1:0] want_mem_slot;
   logic       [      SLOTS-1:0] want_mem_rd_slot;
   logic       [LINE_ADDR_W-1:0] line_slot          [SLOTS];
   logic       [      SET_W-1:0] set_slot           [SLOTS];
@@ -220,9 +221,6 @@ module bh_trk_issue
   assign e_owner_valid_slot = SLOTS'(e_owner_valid);
   assign e_dirty_slot = SLOTS'(e_dirty);
   assign has_line_slot = SLOTS'(has_line);
-  assign want_la_slot = SLOTS'(want_la);
-  assign want_snp_slot = SLOTS'(want_snp);
-  assign want_mem_slot = SLOTS'(want_mem);
   assign want_mem_rd_slot = SLOTS'(want_mem_rd);
 
   for (genvar e = 0; e < SLOTS; e++) begin : g_slot
@@ -251,108 +249,6 @@ module bh_trk_issue
     end
   end
 
-  // ===========================================================================
-  // Arbiters
-  // ===========================================================================
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
-      .IDX_W(IDX_W)
-  ) u_snp_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_snp),
-      .take (snp_arb_take),
-      .hold (1'b0),
-      .valid(snp_arb_valid),
-      .idx  (snp_arb_idx)
-  );
-
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
-      .IDX_W(IDX_W)
-  ) u_mem_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_mem),
-      .take (mem_arb_take),
-      .hold (1'b0),
-      .valid(mem_arb_valid),
-      .idx  (mem_arb_idx)
-  );
-
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
-      .IDX_W(IDX_W)
-  ) u_la_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_la),
-      .take (la_arb_take),
-      .hold (1'b0),
-      .valid(la_arb_valid),
-      .idx  (la_arb_idx)
-  );
-
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
-      .IDX_W(IDX_W)
-  ) u_cd_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_cd),
-      .take (cd_take),
-      .hold (1'b1),
-      .valid(cd_arb_valid),
-      .idx  (cd_arb_idx)
-  );
-
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
-      .IDX_W(IDX_W)
-  ) u_rsp_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_rsp),
-      .take (rsp_take),
-      .hold (1'b1),
-      .valid(rsp_arb_valid),
-      .idx  (rsp_arb_idx)
-  );
-
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
-      .IDX_W(IDX_W)
-  ) u_up_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_up),
-      .take (up_take),
-      .hold (1'b1),
-      .valid(up_arb_valid),
-      .idx  (up_arb_idx)
-  );
-
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
-      .IDX_W(IDX_W)
-  ) u_at_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_at),
-      .take (at_take),
-      .hold (1'b1),
-      .valid(at_arb_valid),
-      .idx  (at_arb_idx)
-  );
-
-  // ===========================================================================
-  // Stage 4 bypass
-  // ===========================================================================
-  // The stage 4 actions are registered and offered in the next cycle ahead of
-  // the arbiters, but only on a channel that was idle and not stalled in the
-  // decision cycle, so a waiting entry loses at most one cycle to it. The
-  // entry's flags are already in the table, so an offer that is not taken
-  // falls back to the arbiter.
   logic                        s5_valid;
   logic      [      IDX_W-1:0] s5_idx;
   logic      [LINE_ADDR_W-1:0] s5_line;
@@ -370,6 +266,123 @@ module bh_trk_issue
   logic                        snp_byp_taken;
   logic                        mem_byp_taken;
 
+  // ===========================================================================
+  // Arbiters
+  // ===========================================================================
+  // Each channel offers a pick made in the previous cycle. A bypass offer that
+  // stalls is loaded into the pick so that it stays presented.
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_snp_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_snp),
+      .take       (snp_arb_take),
+      .force_valid(snp_bypass && !job_ready),
+      .force_idx  (s5_idx),
+      .valid      (snp_arb_valid),
+      .idx        (snp_arb_idx),
+      .next_busy  (snp_busy_next)
+  );
+
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_mem_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_mem),
+      .take       (mem_arb_take),
+      .force_valid(mem_bypass && !req_ready),
+      .force_idx  (s5_idx),
+      .valid      (mem_arb_valid),
+      .idx        (mem_arb_idx),
+      .next_busy  (mem_busy_next)
+  );
+
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_la_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_la),
+      .take       (la_arb_take),
+      .force_valid(la_bypass && !la_ready),
+      .force_idx  (s5_idx),
+      .valid      (la_arb_valid),
+      .idx        (la_arb_idx),
+      .next_busy  (la_busy_next)
+  );
+
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_cd_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_cd),
+      .take       (cd_take),
+      .force_valid(1'b0),
+      .force_idx  ('0),
+      .valid      (cd_arb_valid),
+      .idx        (cd_arb_idx),
+      .next_busy  (cd_busy_next)
+  );
+
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_rsp_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_rsp),
+      .take       (rsp_take),
+      .force_valid(1'b0),
+      .force_idx  ('0),
+      .valid      (rsp_arb_valid),
+      .idx        (rsp_arb_idx),
+      .next_busy  (rsp_busy_next)
+  );
+
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_up_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_up),
+      .take       (up_take),
+      .force_valid(1'b0),
+      .force_idx  ('0),
+      .valid      (up_arb_valid),
+      .idx        (up_arb_idx),
+      .next_busy  (up_busy_next)
+  );
+
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_at_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_at),
+      .take       (at_take),
+      .force_valid(1'b0),
+      .force_idx  ('0),
+      .valid      (at_arb_valid),
+      .idx        (at_arb_idx),
+      .next_busy  (at_busy_next)
+  );
+
+  // ===========================================================================
+  // Stage 4 bypass
+  // ===========================================================================
+  // The stage 4 actions are registered and offered in the next cycle, but only
+  // on a channel whose arbiter holds no pick for that cycle. The entry's flags
+  // are already in the table, so an offer that is not taken falls back to the
+  // arbiter, which keeps a stalled offer presented.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s5_valid <= 1'b0;
@@ -378,9 +391,9 @@ module bh_trk_issue
       mem_go   <= 1'b0;
     end else begin
       s5_valid <= s4_valid;
-      la_go    <= !la_arb_valid && !(la_valid && !la_ready);
-      snp_go   <= !snp_arb_valid && !(job_valid && !job_ready);
-      mem_go   <= !mem_arb_valid && !(req_valid && !req_ready);
+      la_go    <= !la_busy_next;
+      snp_go   <= !snp_busy_next;
+      mem_go   <= !mem_busy_next;
     end
   end
 
@@ -405,31 +418,12 @@ module bh_trk_issue
   assign mem_bypass    = s5_valid && s5_mem && mem_go && (!s5_la || la_byp_taken);
   assign mem_byp_taken = mem_bypass && req_ready;
 
-  // Whatever is presented and stalled stays presented
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      la_held      <= 1'b0;
-      snp_held     <= 1'b0;
-      mem_held     <= 1'b0;
-      la_held_idx  <= '0;
-      snp_held_idx <= '0;
-      mem_held_idx <= '0;
-    end else begin
-      la_held      <= la_valid && !la_ready;
-      snp_held     <= job_valid && !job_ready;
-      mem_held     <= req_valid && !req_ready;
-      la_held_idx  <= la_idx_out;
-      snp_held_idx <= job_idx;
-      mem_held_idx <= req_idx;
-    end
-  end
-
   // ===========================================================================
   // Data line allocation
   // ===========================================================================
   logic [IDX_W-1:0] la_sel;
 
-  assign la_sel      = (la_held && want_la_slot[la_held_idx]) ? la_held_idx : la_arb_idx;
+  assign la_sel      = la_arb_idx;
   assign la_arb_take = la_arb_valid && !la_bypass && la_ready;
   assign la_take     = la_arb_take || la_byp_taken;
   assign la_idx      = la_bypass ? s5_idx : la_sel;
@@ -449,7 +443,7 @@ module bh_trk_issue
   snp_target_e                snp_target;
   logic                       job_fwd;
 
-  assign snp_sel = (snp_held && want_snp_slot[snp_held_idx]) ? snp_held_idx : snp_arb_idx;
+  assign snp_sel = snp_arb_idx;
   assign snp_arb_take = snp_arb_valid && !snp_bypass && job_ready;
   assign snp_take = snp_arb_take || snp_byp_taken;
   assign snp_idx = job_idx;
@@ -490,7 +484,7 @@ module bh_trk_issue
   plan_t                 mem_plan;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mem_sel           = (mem_held && want_mem_slot[mem_held_idx]) ? mem_held_idx : mem_arb_idx;
+  assign mem_sel           = mem_arb_idx;
   assign mem_arb_take      = mem_arb_valid && !mem_bypass && req_ready;
   assign mem_take          = mem_arb_take || mem_byp_taken;
   assign mem_idx           = req_idx;
