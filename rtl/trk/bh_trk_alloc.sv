@@ -57,6 +57,8 @@ module bh_trk_alloc
   localparam int BI_W = $clog2(BI_ENTRIES + 1);
 
   logic [TRACKERS-1:0] reserved;
+  // Padded to a power of two so that a read by any index stays in range
+  logic [2**IDX_W-1:0] reserved_slot;
   logic [    BI_W-1:0] free_count;
   logic [    BI_W-1:0] free_next;
   logic [    BI_W-1:0] held_count;
@@ -139,8 +141,9 @@ module bh_trk_alloc
   // A free entry is held for each woken waiter until its lookup comes back
   // to stage 4, so a newer miss cannot take it first. A newer miss may only
   // use an entry that is neither held nor wanted by the queue.
-  assign s4_held   = s4_valid && (int'(s4_idx) < TRACKERS) && reserved[PTR_W'(s4_idx)];
-  assign s4_drop   = s4_held && !s4_replay;
+  assign reserved_slot = (2 ** IDX_W)'(reserved);
+  assign s4_held = s4_valid && reserved_slot[s4_idx];
+  assign s4_drop = s4_held && !s4_replay;
   assign queue_pop = spare && (queue_count != '0);
 
   always_comb begin
