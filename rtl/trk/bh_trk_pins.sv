@@ -141,18 +141,21 @@ module bh_trk_pins
     assign head_hit[e] = set_waiting[e] && list_head[e] && (set[e] == release_set);
   end
 
-  always_comb begin
-    head_found = 1'b0;
-    head_idx   = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (head_hit[e]) begin
-        head_found = release_valid;
-        head_idx   = IDX_W'(e);
-      end
-    end
-  end
+  // A set has one list head, so the lowest hit is the only one
+  logic head_any;
 
-  assign wake_set = release_valid ? head_hit : '0;
+  bh_trk_first #(
+      .N    (ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_head (
+      .bits (head_hit),
+      .valid(head_any),
+      .idx  (head_idx)
+  );
+
+  assign head_found = release_valid && head_any;
+
+  assign wake_set   = release_valid ? head_hit : '0;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_wake_pin
     assign wake_pin[e] = pin_wait[e]
@@ -172,14 +175,19 @@ module bh_trk_pins
     assign join_tail[e] = set_waiting[e] && list_tail[e] && (set[e] == s4_set);
   end
 
-  always_comb begin
-    join_pred = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (join_tail[e]) begin
-        join_pred = IDX_W'(e);
-      end
-    end
-  end
+  // A set has one list tail, so the lowest hit is the only one
+  // verilator lint_off UNUSEDSIGNAL
+  logic join_found;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bh_trk_first #(
+      .N    (ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_join (
+      .bits (join_tail),
+      .valid(join_found),
+      .idx  (join_pred)
+  );
 
   // ===========================================================================
   // State
