@@ -29,6 +29,7 @@ module bh_trk_chk
     input logic                        bi_free_valid,
     input logic                        bi_open,
     input logic                        bi_reserved,
+    input logic                        bi_queue_empty,
     input logic                        req_retire_valid,
     input logic      [      IDX_W-1:0] req_retire_idx,
     input logic                        bi_retire_valid,
@@ -107,6 +108,10 @@ module bh_trk_chk
   a_bi_held_free :
   assert property (@(posedge clk) disable iff (!rst_n) (bi_open || bi_reserved) |-> bi_free_valid)
   else $error("back-invalidation entry offered while none is free");
+
+  a_bi_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (bi_valid && !bi_reserved) |-> bi_queue_empty)
+  else $error("back-invalidation started ahead of a waiting miss");
 
   a_release_live :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,6 +211,7 @@ bind bh_tracker bh_trk_chk #(
     .bi_free_valid   (bi_free_valid),
     .bi_open         (bi_open),
     .bi_reserved     (bi_reserved),
+    .bi_queue_empty  (u_alloc.queue_count == '0),
     .req_retire_valid(req_retire_valid),
     .req_retire_idx  (req_retire_idx),
     .bi_retire_valid (bi_retire_valid),

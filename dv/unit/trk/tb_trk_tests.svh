@@ -1174,7 +1174,7 @@
     int keys  [$];
     int k;
     int bound;
-    misses = 2 * BI_ENTRIES + 4;
+    misses = 6 * BI_ENTRIES + 4;
     reset_dut();
     bi_push_cycle.delete();
     bi_push_order.delete();
@@ -1195,7 +1195,12 @@
         sf_preload(l, NUM_RNF'(1) << rnf, 1, rnf, 1);
       end
     end
+    // New misses keep arriving while earlier ones wait, so some reach the
+    // decision in a cycle in which an entry has just become free
     for (int s = 0; s < misses; s++) begin
+      while ((accepted - released) >= TRACKERS - 2) begin
+        @(posedge clk);
+      end
       send((s + 3) % NUM_RNF, REQ_READ_SHARED, line_in_set(s, 200), k);
       keys.push_back(k);
     end
