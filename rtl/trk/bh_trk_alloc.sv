@@ -15,7 +15,6 @@ module bh_trk_alloc
     input logic [ENTRIES-1:0] live,
 
     // Request entries
-    input  logic              alloc_valid,
     output logic  [IDX_W-1:0] alloc_idx,
     input  logic              req_retire_valid,
     input  logic  [IDX_W-1:0] req_retire_idx,
@@ -31,8 +30,12 @@ module bh_trk_alloc
     input  logic [IDX_W-1:0] bi_retire_idx,
 
     // Requests waiting for a BI entry
+    input  logic               s4_valid,
+    input  logic [  IDX_W-1:0] s4_idx,
+    input  logic               s4_replay,
     input  logic               bi_wait_push,
-    input  logic [  IDX_W-1:0] bi_wait_idx,
+    output logic               bi_open,
+    output logic               bi_reserved,
     output logic [ENTRIES-1:0] wake_bi_free
 );
 
@@ -51,46 +54,75 @@ module bh_trk_alloc
   logic               queue_pop;
   logic [  IDX_W-1:0] queue_front;
 
+  localparam int BI_W = $clog2(BI_ENTRIES + 1);
+
+  logic [TRACKERS-1:0] reserved;
+  // Padded to a power of two so that a read by any index stays in range
+  logic [2**IDX_W-1:0] reserved_slot;
+  logic [    BI_W-1:0] free_count;
+  logic [    BI_W-1:0] free_next;
+  logic [    BI_W-1:0] held_count;
+  logic [    BI_W-1:0] held_next;
+  logic                spare;
+  logic                s4_held;
+  logic                s4_drop;
+  logic [     Q_W-1:0] queue_next;
+
   // ===========================================================================
   // Free entry pick for the next cycle
   // ===========================================================================
+  // The entries offered this cycle are skipped whether or not they are taken,
+  // which keeps the allocation strobes out of the priority search. An offered
+  // entry is offered again only when no other entry is free.
+  logic                req_other;
+  logic [   IDX_W-1:0] req_other_idx;
+  logic                bi_other;
+  logic [   IDX_W-1:0] bi_other_idx;
+  logic [   IDX_W-1:0] bi_offset;
+  logic                bi_offer_left;
+
   always_comb begin
     live_next = live;
-    if (alloc_valid) begin
-      live_next[alloc_idx] = 1'b1;
-    end
-    if (bi_valid) begin
-      live_next[bi_free_idx] = 1'b1;
-    end
     if (req_retire_valid) begin
       live_next[req_retire_idx] = 1'b0;
     end
     if (bi_retire_valid) begin
       live_next[bi_retire_idx] = 1'b0;
     end
+    live_next[alloc_idx]   = 1'b1;
+    live_next[bi_free_idx] = 1'b1;
   end
 
-  always_comb begin
-    req_pick      = '0;
-    bi_pick_valid = 1'b0;
-    bi_pick       = '0;
-    for (int e = TRACKERS - 1; e >= 0; e--) begin
-      if (!live_next[e]) begin
-        req_pick = IDX_W'(e);
-      end
-    end
-    for (int e = ENTRIES - 1; e >= TRACKERS; e--) begin
-      if (!live_next[e]) begin
-        bi_pick_valid = 1'b1;
-        bi_pick       = IDX_W'(e);
-      end
-    end
-  end
+  bh_trk_first #(
+      .N    (TRACKERS),
+      .IDX_W(IDX_W)
+  ) u_req_first (
+      .bits (~live_next[TRACKERS-1:0]),
+      .valid(req_other),
+      .idx  (req_other_idx)
+  );
+
+  bh_trk_first #(
+      .N    (BI_ENTRIES),
+      .IDX_W(IDX_W)
+  ) u_bi_first (
+      .bits (~live_next[ENTRIES-1:TRACKERS]),
+      .valid(bi_other),
+      .idx  (bi_offset)
+  );
+
+  assign bi_other_idx = IDX_W'(TRACKERS) + bi_offset;
+
+  assign bi_offer_left = bi_free_valid && !bi_valid;
+  assign req_pick = req_other ? req_other_idx : alloc_idx;
+  assign bi_pick = bi_other ? bi_other_idx : bi_free_idx;
+  assign bi_pick_valid = bi_other || bi_offer_left
+                      || (bi_retire_valid && (bi_retire_idx == bi_free_idx));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alloc_idx     <= '0;
-      bi_free_valid <= 1'b0;
+      bi_free_valid <= 1'b1;
       bi_free_idx   <= IDX_W'(TRACKERS);
       release_valid <= 1'b0;
       release_pool  <= POOL_SHARED;
@@ -106,9 +138,14 @@ module bh_trk_alloc
   // ===========================================================================
   // BI wait queue
   // ===========================================================================
-  assign queue_pop = bi_retire_valid && (queue_count != '0);
+  // A free entry is held for each woken waiter until its lookup comes back
+  // to stage 4, so a newer miss cannot take it first. A newer miss may only
+  // use an entry that is neither held nor wanted by the queue.
+  assign reserved_slot = (2 ** IDX_W)'(reserved);
+  assign s4_held = s4_valid && reserved_slot[s4_idx];
+  assign s4_drop = s4_held && !s4_replay;
+  assign queue_pop = spare && (queue_count != '0);
 
-  // Head read as a select over the used slots only
   always_comb begin
     queue_front = '0;
     for (int q = 0; q < TRACKERS; q++) begin
@@ -125,11 +162,21 @@ module bh_trk_alloc
     end
   end
 
+  assign bi_reserved = s4_held;
+  assign free_next   = free_count - BI_W'(bi_valid) + BI_W'(bi_retire_valid);
+  assign held_next   = held_count + BI_W'(queue_pop) - BI_W'(s4_drop);
+  assign queue_next  = queue_count + Q_W'(bi_wait_push) - Q_W'(queue_pop);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_head  <= '0;
       queue_tail  <= '0;
       queue_count <= '0;
+      free_count  <= BI_W'(BI_ENTRIES);
+      held_count  <= '0;
+      spare       <= 1'b1;
+      bi_open     <= 1'b1;
+      reserved    <= '0;
     end else begin
       if (bi_wait_push) begin
         queue_tail <= (queue_tail == PTR_W'(TRACKERS - 1)) ? '0 : queue_tail + 1'b1;
@@ -137,13 +184,23 @@ module bh_trk_alloc
       if (queue_pop) begin
         queue_head <= (queue_head == PTR_W'(TRACKERS - 1)) ? '0 : queue_head + 1'b1;
       end
-      queue_count <= queue_count + Q_W'(bi_wait_push) - Q_W'(queue_pop);
+      queue_count <= queue_next;
+      free_count  <= free_next;
+      held_count  <= held_next;
+      spare       <= (free_next > held_next);
+      bi_open     <= (free_next > held_next) && (queue_next == '0);
+      if (s4_drop) begin
+        reserved[PTR_W'(s4_idx)] <= 1'b0;
+      end
+      if (queue_pop) begin
+        reserved[PTR_W'(queue_front)] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (bi_wait_push) begin
-      queue[queue_tail] <= bi_wait_idx;
+      queue[queue_tail] <= s4_idx;
     end
   end
 

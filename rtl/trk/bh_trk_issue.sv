@@ -46,20 +46,17 @@ module bh_trk_issue
     input logic       [    ENTRIES-1:0] done,
 
     // Stage 4 bypass
-    input  logic                        s4_valid,
-    input  logic      [      IDX_W-1:0] s4_idx,
-    input  logic      [LINE_ADDR_W-1:0] s4_line,
-    input  req_info_t                   s4_info,
+    input logic                        s4_valid,
+    input logic      [      IDX_W-1:0] s4_idx,
+    input logic      [LINE_ADDR_W-1:0] s4_line,
+    input req_info_t                   s4_info,
     // Only the flags that can bypass are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  flags_t                      s4_flags,
+    input flags_t                      s4_flags,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  plan_t                       s4_plan,
-    input  logic      [    NUM_RNF-1:0] s4_e_presence,
-    input  logic      [      RNF_W-1:0] s4_e_owner,
-    output logic                        s4_la_taken,
-    output logic                        s4_snp_taken,
-    output logic                        s4_mem_taken,
+    input plan_t                       s4_plan,
+    input logic      [    NUM_RNF-1:0] s4_e_presence,
+    input logic      [      RNF_W-1:0] s4_e_owner,
 
     // Transfers
     output logic             snp_take,
@@ -179,15 +176,22 @@ module bh_trk_issue
   logic               at_arb_valid;
   logic [  IDX_W-1:0] at_arb_idx;
 
+  logic               la_arb_take;
+  logic               snp_arb_take;
+  logic               mem_arb_take;
   logic               la_bypass;
   logic               snp_bypass;
   logic               mem_bypass;
-  logic               la_held;
-  logic               snp_held;
-  logic               mem_held;
-  logic [  IDX_W-1:0] la_held_idx;
-  logic [  IDX_W-1:0] snp_held_idx;
-  logic [  IDX_W-1:0] mem_held_idx;
+  logic               la_busy_next;
+  logic               snp_busy_next;
+  logic               mem_busy_next;
+  // Only the three channels with a bypass read their next-cycle state
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               cd_busy_next;
+  logic               rsp_busy_next;
+  logic               up_busy_next;
+  logic               at_busy_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign want_mem = want_mem_rd | want_mem_wr;
 
@@ -201,9 +205,6 @@ module bh_trk_issue
   logic       [      SLOTS-1:0] e_owner_valid_slot;
   logic       [      SLOTS-1:0] e_dirty_slot;
   logic       [      SLOTS-1:0] has_line_slot;
-  logic       [      SLOTS-1:0] want_la_slot;
-  logic       [      SLOTS-1:0] want_snp_slot;
-  logic       [      SLOTS-1:0] want_mem_slot;
   logic       [      SLOTS-1:0] want_mem_rd_slot;
   logic       [LINE_ADDR_W-1:0] line_slot          [SLOTS];
   logic       [      SET_W-1:0] set_slot           [SLOTS];
@@ -220,9 +221,6 @@ module bh_trk_issue
   assign e_owner_valid_slot = SLOTS'(e_owner_valid);
   assign e_dirty_slot = SLOTS'(e_dirty);
   assign has_line_slot = SLOTS'(has_line);
-  assign want_la_slot = SLOTS'(want_la);
-  assign want_snp_slot = SLOTS'(want_snp);
-  assign want_mem_slot = SLOTS'(want_mem);
   assign want_mem_rd_slot = SLOTS'(want_mem_rd);
 
   for (genvar e = 0; e < SLOTS; e++) begin : g_slot
@@ -251,141 +249,188 @@ module bh_trk_issue
     end
   end
 
+  logic                        s5_valid;
+  logic      [      IDX_W-1:0] s5_idx;
+  logic      [LINE_ADDR_W-1:0] s5_line;
+  req_info_t                   s5_info;
+  plan_t                       s5_plan;
+  logic      [    NUM_RNF-1:0] s5_presence;
+  logic      [      RNF_W-1:0] s5_owner;
+  logic                        s5_la;
+  logic                        s5_snp;
+  logic                        s5_mem;
+  logic                        la_go;
+  logic                        snp_go;
+  logic                        mem_go;
+  logic                        la_byp_taken;
+  logic                        snp_byp_taken;
+  logic                        mem_byp_taken;
+
   // ===========================================================================
   // Arbiters
   // ===========================================================================
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
+  // Each channel offers a pick made in the previous cycle. A bypass offer that
+  // stalls is loaded into the pick so that it stays presented.
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
       .IDX_W(IDX_W)
   ) u_snp_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_snp),
-      .take (snp_take),
-      .hold (1'b0),
-      .valid(snp_arb_valid),
-      .idx  (snp_arb_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_snp),
+      .take       (snp_arb_take),
+      .force_valid(snp_bypass && !job_ready),
+      .force_idx  (s5_idx),
+      .valid      (snp_arb_valid),
+      .idx        (snp_arb_idx),
+      .next_busy  (snp_busy_next)
   );
 
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
       .IDX_W(IDX_W)
   ) u_mem_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_mem),
-      .take (mem_take),
-      .hold (1'b0),
-      .valid(mem_arb_valid),
-      .idx  (mem_arb_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_mem),
+      .take       (mem_arb_take),
+      .force_valid(mem_bypass && !req_ready),
+      .force_idx  (s5_idx),
+      .valid      (mem_arb_valid),
+      .idx        (mem_arb_idx),
+      .next_busy  (mem_busy_next)
   );
 
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
       .IDX_W(IDX_W)
   ) u_la_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_la),
-      .take (la_take),
-      .hold (1'b0),
-      .valid(la_arb_valid),
-      .idx  (la_arb_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_la),
+      .take       (la_arb_take),
+      .force_valid(la_bypass && !la_ready),
+      .force_idx  (s5_idx),
+      .valid      (la_arb_valid),
+      .idx        (la_arb_idx),
+      .next_busy  (la_busy_next)
   );
 
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
       .IDX_W(IDX_W)
   ) u_cd_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_cd),
-      .take (cd_take),
-      .hold (1'b1),
-      .valid(cd_arb_valid),
-      .idx  (cd_arb_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_cd),
+      .take       (cd_take),
+      .force_valid(1'b0),
+      .force_idx  ('0),
+      .valid      (cd_arb_valid),
+      .idx        (cd_arb_idx),
+      .next_busy  (cd_busy_next)
   );
 
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
       .IDX_W(IDX_W)
   ) u_rsp_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_rsp),
-      .take (rsp_take),
-      .hold (1'b1),
-      .valid(rsp_arb_valid),
-      .idx  (rsp_arb_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_rsp),
+      .take       (rsp_take),
+      .force_valid(1'b0),
+      .force_idx  ('0),
+      .valid      (rsp_arb_valid),
+      .idx        (rsp_arb_idx),
+      .next_busy  (rsp_busy_next)
   );
 
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
       .IDX_W(IDX_W)
   ) u_up_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_up),
-      .take (up_take),
-      .hold (1'b1),
-      .valid(up_arb_valid),
-      .idx  (up_arb_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_up),
+      .take       (up_take),
+      .force_valid(1'b0),
+      .force_idx  ('0),
+      .valid      (up_arb_valid),
+      .idx        (up_arb_idx),
+      .next_busy  (up_busy_next)
   );
 
-  bh_trk_rr_arb #(
-      .N(ENTRIES),
+  bh_trk_rr_pick #(
+      .N    (ENTRIES),
       .IDX_W(IDX_W)
   ) u_at_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (want_at),
-      .take (at_take),
-      .hold (1'b1),
-      .valid(at_arb_valid),
-      .idx  (at_arb_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (want_at),
+      .take       (at_take),
+      .force_valid(1'b0),
+      .force_idx  ('0),
+      .valid      (at_arb_valid),
+      .idx        (at_arb_idx),
+      .next_busy  (at_busy_next)
   );
 
   // ===========================================================================
   // Stage 4 bypass
   // ===========================================================================
-  // A stage 4 request goes straight out when nobody waits for the channel.
-  // If the channel stalls it, the entry flag takes over and stays presented.
-  assign la_bypass = s4_valid && s4_flags.la && !la_arb_valid;
-  assign s4_la_taken = la_bypass && la_ready;
-  assign snp_bypass = s4_valid && s4_flags.snp && (!s4_flags.la || s4_la_taken) && !snp_arb_valid;
-  assign s4_snp_taken = snp_bypass && job_ready;
-  assign mem_bypass   = s4_valid && s4_flags.mem_rd && (!s4_flags.la || s4_la_taken)
-                     && !mem_arb_valid;
-  assign s4_mem_taken = mem_bypass && req_ready;
-
-  // Whatever is presented and stalled stays presented
+  // The stage 4 actions are registered and offered in the next cycle, but only
+  // on a channel whose arbiter holds no pick for that cycle. The entry's flags
+  // are already in the table, so an offer that is not taken falls back to the
+  // arbiter, which keeps a stalled offer presented.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      la_held      <= 1'b0;
-      snp_held     <= 1'b0;
-      mem_held     <= 1'b0;
-      la_held_idx  <= '0;
-      snp_held_idx <= '0;
-      mem_held_idx <= '0;
+      s5_valid <= 1'b0;
+      la_go    <= 1'b0;
+      snp_go   <= 1'b0;
+      mem_go   <= 1'b0;
     end else begin
-      la_held      <= la_valid && !la_ready;
-      snp_held     <= job_valid && !job_ready;
-      mem_held     <= req_valid && !req_ready;
-      la_held_idx  <= la_idx_out;
-      snp_held_idx <= job_idx;
-      mem_held_idx <= req_idx;
+      s5_valid <= s4_valid;
+      la_go    <= !la_busy_next;
+      snp_go   <= !snp_busy_next;
+      mem_go   <= !mem_busy_next;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid) begin
+      s5_idx      <= s4_idx;
+      s5_line     <= s4_line;
+      s5_info     <= s4_info;
+      s5_plan     <= s4_plan;
+      s5_presence <= s4_e_presence;
+      s5_owner    <= s4_e_owner;
+      s5_la       <= s4_flags.la;
+      s5_snp      <= s4_flags.snp;
+      s5_mem      <= s4_flags.mem_rd;
+    end
+  end
+
+  assign la_bypass     = s5_valid && s5_la && la_go;
+  assign la_byp_taken  = la_bypass && la_ready;
+  assign snp_bypass    = s5_valid && s5_snp && snp_go && (!s5_la || la_byp_taken);
+  assign snp_byp_taken = snp_bypass && job_ready;
+  assign mem_bypass    = s5_valid && s5_mem && mem_go && (!s5_la || la_byp_taken);
+  assign mem_byp_taken = mem_bypass && req_ready;
 
   // ===========================================================================
   // Data line allocation
   // ===========================================================================
+  logic [IDX_W-1:0] la_sel;
+
+  assign la_sel      = la_arb_idx;
+  assign la_arb_take = la_arb_valid && !la_bypass && la_ready;
+  assign la_take     = la_arb_take || la_byp_taken;
+  assign la_idx      = la_bypass ? s5_idx : la_sel;
   assign la_valid    = la_arb_valid || la_bypass;
-  assign la_idx      = (la_held && want_la_slot[la_held_idx]) ? la_held_idx : la_arb_idx;
-  assign la_idx_out  = la_bypass ? s4_idx : la_idx;
+  assign la_idx_out  = la_idx;
   assign la_reserved = (int'(la_idx_out) >= TRACKERS);
-  assign la_pair     = la_bypass ? is_atomic(s4_info.opcode) : (cls_slot[la_idx] == CLS_ATOMIC);
-  assign la_take     = la_arb_valid && la_ready;
+  assign la_pair     = la_bypass ? is_atomic(s5_info.opcode) : (cls_slot[la_sel] == CLS_ATOMIC);
 
   // ===========================================================================
   // Snoop jobs
@@ -398,24 +443,25 @@ module bh_trk_issue
   snp_target_e                snp_target;
   logic                       job_fwd;
 
-  assign snp_sel = (snp_held && want_snp_slot[snp_held_idx]) ? snp_held_idx : snp_arb_idx;
-  assign snp_idx = snp_sel;
-  assign snp_take = snp_arb_valid && job_ready;
+  assign snp_sel = snp_arb_idx;
+  assign snp_arb_take = snp_arb_valid && !snp_bypass && job_ready;
+  assign snp_take = snp_arb_take || snp_byp_taken;
+  assign snp_idx = job_idx;
 
   assign job_valid = snp_arb_valid || snp_bypass;
-  assign job_idx = snp_bypass ? s4_idx : snp_sel;
-  assign job_opcode = snp_bypass ? s4_plan.snp_opcode : plan_slot[snp_sel].snp_opcode;
-  assign job_line = snp_bypass ? s4_line : line_slot[snp_sel];
-  assign snp_src = snp_bypass ? s4_info.src_id : info_slot[snp_sel].src_id;
+  assign job_idx = snp_bypass ? s5_idx : snp_sel;
+  assign job_opcode = snp_bypass ? s5_plan.snp_opcode : plan_slot[snp_sel].snp_opcode;
+  assign job_line = snp_bypass ? s5_line : line_slot[snp_sel];
+  assign snp_src = snp_bypass ? s5_info.src_id : info_slot[snp_sel].src_id;
   assign job_fwd = (job_opcode == SNP_SHARED_FWD) || (job_opcode == SNP_UNIQUE_FWD);
   assign job_fwd_nid = job_fwd ? snp_src : '0;
-  assign job_fwd_txn_id = !job_fwd ? '0 : snp_bypass ? s4_info.txn_id : info_slot[snp_sel].txn_id;
-  assign job_qos = snp_bypass ? s4_info.qos : info_slot[snp_sel].qos;
+  assign job_fwd_txn_id = !job_fwd ? '0 : snp_bypass ? s5_info.txn_id : info_slot[snp_sel].txn_id;
+  assign job_qos = snp_bypass ? s5_info.qos : info_slot[snp_sel].qos;
   assign job_ret_to_src = 1'b0;
   assign job_dngtsd = 1'b0;
-  assign snp_presence = snp_bypass ? s4_e_presence : e_presence_slot[snp_sel];
-  assign snp_owner = snp_bypass ? s4_e_owner : e_owner_slot[snp_sel];
-  assign snp_target = snp_bypass ? s4_plan.snp_target : plan_slot[snp_sel].snp_target;
+  assign snp_presence = snp_bypass ? s5_presence : e_presence_slot[snp_sel];
+  assign snp_owner = snp_bypass ? s5_owner : e_owner_slot[snp_sel];
+  assign snp_target = snp_bypass ? s5_plan.snp_target : plan_slot[snp_sel].snp_target;
 
   assign snp_requester_bit = (int'(snp_src) < NUM_RNF) ? (NUM_RNF'(1) << RNF_W'(snp_src)) : '0;
 
@@ -438,19 +484,20 @@ module bh_trk_issue
   plan_t                 mem_plan;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign mem_sel           = (mem_held && want_mem_slot[mem_held_idx]) ? mem_held_idx : mem_arb_idx;
-  assign mem_idx           = mem_sel;
-  assign mem_is_rd         = want_mem_rd_slot[mem_sel];
-  assign mem_take          = mem_arb_valid && req_ready;
+  assign mem_sel           = mem_arb_idx;
+  assign mem_arb_take      = mem_arb_valid && !mem_bypass && req_ready;
+  assign mem_take          = mem_arb_take || mem_byp_taken;
+  assign mem_idx           = req_idx;
+  assign mem_is_rd         = sel_rd;
 
-  assign mem_info          = mem_bypass ? s4_info : info_slot[mem_sel];
-  assign mem_plan          = mem_bypass ? s4_plan : plan_slot[mem_sel];
+  assign mem_info          = mem_bypass ? s5_info : info_slot[mem_sel];
+  assign mem_plan          = mem_bypass ? s5_plan : plan_slot[mem_sel];
   assign sel_rd            = mem_bypass || want_mem_rd_slot[mem_sel];
   assign sel_dmt           = sel_rd && mem_plan.rd_dmt;
 
   assign req_valid         = mem_arb_valid || mem_bypass;
-  assign req_idx           = mem_bypass ? s4_idx : mem_sel;
-  assign req_line          = mem_bypass ? s4_line : line_slot[mem_sel];
+  assign req_idx           = mem_bypass ? s5_idx : mem_sel;
+  assign req_line          = mem_bypass ? s5_line : line_slot[mem_sel];
   assign req_qos           = mem_info.qos;
   assign req_return_nid    = sel_dmt ? mem_info.src_id : node_id;
   assign req_return_txn_id = sel_dmt ? mem_info.txn_id : TXNID_W'(req_idx);
