@@ -4,22 +4,33 @@
 
 PNR_DIR      ?= $(BUILD)/pnr
 PNR_SYNTH    ?= $(BUILD)/synth-reduced
+PNR_THREADS  ?= 4
 PNR_REPORTS   = $(PNR_DIR)/reports/asap7/bh_hnf_reduced/base
 PNR_LOGS      = $(PNR_DIR)/logs/asap7/bh_hnf_reduced/base
+PNR_RESULTS   = $(PNR_DIR)/results/asap7/bh_hnf_reduced/base
 
-.PHONY: pnr pnr-check
+.PHONY: pnr synth-reduced pnr-layout pnr-check
 
-# Synthesis of the reduced size feeds the flow as its netlist
-pnr:
-	$(MAKE) synth SYNTH_DIR=$(PNR_SYNTH) SYNTH_PARAMS="$(REDUCED_PARAMS)"
+# Synthesis of the reduced size feeds the flow as its netlist, with the inner
+# stages that guide the equivalence check
+pnr: synth-reduced
+	$(MAKE) pnr-layout
+	$(MAKE) pnr-check
+
+synth-reduced:
+	$(MAKE) synth SYNTH_DIR=$(PNR_SYNTH) SYNTH_PARAMS="$(REDUCED_PARAMS)" SYNTH_STAGES=$(PNR_SYNTH)/stages
+
+# Layout of the netlist already in PNR_SYNTH, from a clean folder
+pnr-layout:
+	@test -s $(PNR_SYNTH)/bh_hnf.v || { echo "pnr: no netlist in $(PNR_SYNTH), run make synth-reduced"; exit 1; }
+	rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)
 	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  BH_NETLIST=$(CURDIR)/$(PNR_SYNTH)/bh_hnf.v \
 	  OPENROAD_EXE=$$(command -v laypnr) \
-	  NUM_CORES=$$(nproc) > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
-	$(MAKE) pnr-check
+	  NUM_CORES=$(PNR_THREADS) > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
 
-# Routed, no router DRC, no negative setup or hold slack in the final report
+# Routed, no router DRC, setup and hold met at every corner, delays on ports
 pnr-check:
-	@bash tools/pnr_check.sh $(PNR_REPORTS) $(PNR_LOGS)
+	@bash tools/pnr_check.sh $(PNR_REPORTS) $(PNR_LOGS) "$$(sed -n 's/^export CORNERS *= *//p' syn/config.mk)"

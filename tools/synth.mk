@@ -8,9 +8,10 @@ SYNTH_TOP      ?= bh_hnf
 SYNTH_F        ?= rtl/bh_hnf.f
 SYNTH_PARAMS   ?=
 SYNTH_SDC      ?= syn/bh_hnf.sdc
-SYNTH_THREADS  ?= $(shell nproc 2>/dev/null || echo 1)
+SYNTH_THREADS  ?= 4
 SYNTH_MEM_BITS ?= 4096
 SYNTH_HIER     ?= 0
+SYNTH_STAGES   ?=
 
 # =============================================================================
 # ASAP7 slow corner
@@ -44,15 +45,17 @@ SYNTH_UNIT_BASE := rtl/common.f rtl/ram/ram.f
 # One run
 # =============================================================================
 # $(1) top, $(2) file lists, $(3) parameters, $(4) output folder
+SYNTH_CMD = gatesyn tools/synth/synth.tcl \
+	  -top '$(1)' -out '$(4)' -sdc '$(SYNTH_SDC)' \
+	  -lists '$(2)' -params '$(3)' \
+	  -threads '$(SYNTH_THREADS)' -mem_bits '$(SYNTH_MEM_BITS)' -hier '$(SYNTH_HIER)' \
+	  -libs '$(SYNTH_STD_LIBS) $(SYNTH_MACRO_LIBS)' -dont_use '$(SYNTH_DONT_USE)'
+
 define SYNTH_RUN
 	@mkdir -p $(4)
 	@rm -f $(4)/*.rpt $(4)/summary.txt $(4)/synth.log
 	@echo "synthesis of $(1) into $(4)"
-	@gatesyn tools/synth/synth.tcl \
-	  -top '$(1)' -out '$(4)' -sdc '$(SYNTH_SDC)' \
-	  -lists '$(2)' -params '$(3)' \
-	  -threads '$(SYNTH_THREADS)' -mem_bits '$(SYNTH_MEM_BITS)' -hier '$(SYNTH_HIER)' \
-	  -libs '$(SYNTH_STD_LIBS) $(SYNTH_MACRO_LIBS)' -dont_use '$(SYNTH_DONT_USE)' \
+	@$(call SYNTH_CMD,$(1),$(2),$(3),$(4)) -stages '$(SYNTH_STAGES)' \
 	  > $(4)/synth.log 2>&1 || { tail -n 30 $(4)/synth.log; exit 1; }
 	@for report in $(4)/$(1).v $(addprefix $(4)/,$(SYNTH_REPORTS)); do \
 	  test -s $$report || { echo "synthesis result $$report is missing or empty"; exit 1; }; \

@@ -16,6 +16,8 @@ array set option {
   -dont_use {}
   -mem_bits 4096
   -hier     0
+  -stages   ""
+  -ref      ""
 }
 
 foreach {name value} $argv {
@@ -119,10 +121,23 @@ if {$option(-hier)} {
 
 read_sdc $option(-sdc)
 
+# A reference run writes the RTL for the equivalence check and stops
+if {$option(-ref) ne ""} {
+  file mkdir [file dirname $option(-ref)]
+  write_reference -findings $option(-ref).found $option(-ref)
+  exit 0
+}
+
 # =============================================================================
 # Synthesis
 # =============================================================================
-synthesize
+# Inner stages guide the equivalence check of this netlist and its layout
+if {$option(-stages) ne ""} {
+  file delete -force $option(-stages)
+  synthesize -stages $option(-stages)
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/$top.v
 
