@@ -5,6 +5,8 @@
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/equiv.mk
+include tools/gls.mk
 -include model/model.mk
 include formal/formal.mk
 include dv/cov/cov.mk

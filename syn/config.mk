@@ -46,3 +46,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export TNS_END_PERCENT   = 100
+
+# =============================================================================
+# Sign-off reports
+# =============================================================================
+# Slack per corner, unrouted nets and the delays of every port
+export POST_FINAL_REPORT_TCL = $(BH_ROOT)/syn/pnr_report.tcl
