@@ -54,7 +54,7 @@ equiv:
 	cd $$(realpath $(EQUIV_DIR)) && eqcheck --config job.yaml > eqcheck.out 2>&1; \
 	  status=$$?; tail -n 15 eqcheck.out; \
 	  case $$status in \
-	    0) echo "equiv: routed netlist equal to the RTL" ;; \
+	    0) echo "equiv: the netlist is equal to the RTL" ;; \
 	    1) echo "equiv: not equivalent"; exit 1 ;; \
 	    2) echo "equiv: no answer within the budget, counted as a failure"; exit 1 ;; \
 	    *) echo "equiv: eqcheck could not run (exit $$status)"; exit 1 ;; \
