@@ -43,7 +43,8 @@ set channel [open $sdc_file r]
 set sdc_text [read $channel]
 close $channel
 
-array set delay_kinds {}
+array unset ::bh_delay_kinds
+array set ::bh_delay_kinds {}
 foreach line [split [string map [list "\\\n" " "] $sdc_text] "\n"] {
   if {![regexp {^set_(input|output)_delay\s} $line -> direction]} {
     continue
@@ -62,17 +63,16 @@ foreach line [split [string map [list "\\\n" " "] $sdc_text] "\n"] {
     foreach name $names {
       set name [string map {"\\" ""} $name]
       foreach kind $kinds {
-        set delay_kinds($direction,$name,$kind) 1
+        set ::bh_delay_kinds($direction,$name,$kind) 1
       }
     }
   }
 }
 
 proc port_has {direction name kind} {
-  global delay_kinds
   regsub {\[[0-9]+\]$} $name "" bus
-  return [expr {[info exists delay_kinds($direction,$name,$kind)] ||
-                [info exists delay_kinds($direction,$bus,$kind)]}]
+  return [expr {[info exists ::bh_delay_kinds($direction,$name,$kind)] ||
+                [info exists ::bh_delay_kinds($direction,$bus,$kind)]}]
 }
 
 set missing 0
