@@ -20,7 +20,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top bh_fv_trk -G NUM_RNF=2 -G SF_SETS=2 -G SF_WAYS=2 -G TRACKERS=4 -G BI_ENTRIES=2 -G DONE_CHECKS=0 bh_pkg.sv bh_req_chan_if.sv bh_rsp_chan_if.sv bh_snp_chan_if.sv bh_dat_chan_if.sv bh_admit_if.sv bh_sf_if.sv bh_snp_if.sv bh_mem_if.sv bh_dat_if.sv bh_excl_if.sv bh_cfg_if.sv bh_err_if.sv bh_sf_index.sv bh_trk_pkg.sv bh_trk_rr_arb.sv bh_trk_hazard.sv bh_trk_pins.sv bh_trk_alloc.sv bh_trk_pipe.sv bh_trk_decide.sv bh_trk_resolve.sv bh_trk_wdata.sv bh_trk_table.sv bh_trk_issue.sv bh_tracker.sv bh_fv_trk.sv
+read_slang --top bh_fv_trk -G NUM_RNF=2 -G SF_SETS=2 -G SF_WAYS=2 -G TRACKERS=4 -G BI_ENTRIES=2 -G DONE_CHECKS=0 bh_pkg.sv bh_req_chan_if.sv bh_rsp_chan_if.sv bh_snp_chan_if.sv bh_dat_chan_if.sv bh_admit_if.sv bh_sf_if.sv bh_snp_if.sv bh_mem_if.sv bh_dat_if.sv bh_excl_if.sv bh_cfg_if.sv bh_err_if.sv bh_sf_index.sv bh_trk_pkg.sv bh_trk_first.sv bh_trk_rr_arb.sv bh_trk_rr_pick.sv bh_trk_hazard.sv bh_trk_pins.sv bh_trk_alloc.sv bh_trk_pipe.sv bh_trk_decide.sv bh_trk_resolve.sv bh_trk_wdata.sv bh_trk_table.sv bh_trk_issue.sv bh_tracker.sv bh_fv_trk.sv
 prep -top bh_fv_trk
 flatten
 memory_map
@@ -42,7 +42,9 @@ rtl/intf/bh_cfg_if.sv
 rtl/intf/bh_err_if.sv
 rtl/sf/bh_sf_index.sv
 rtl/trk/bh_trk_pkg.sv
+rtl/trk/bh_trk_first.sv
 rtl/trk/bh_trk_rr_arb.sv
+rtl/trk/bh_trk_rr_pick.sv
 rtl/trk/bh_trk_hazard.sv
 rtl/trk/bh_trk_pins.sv
 rtl/trk/bh_trk_alloc.sv

@@ -1,7 +1,9 @@
 -f rtl/common.f
 rtl/sf/bh_sf_index.sv
 rtl/trk/bh_trk_pkg.sv
+rtl/trk/bh_trk_first.sv
 rtl/trk/bh_trk_rr_arb.sv
+rtl/trk/bh_trk_rr_pick.sv
 rtl/trk/bh_trk_hazard.sv
 rtl/trk/bh_trk_pins.sv
 rtl/trk/bh_trk_alloc.sv
