@@ -1163,8 +1163,8 @@ resent with AllowRetry 0. A bad request gets only Comp with NDERR.
 6 Request pipeline
 ==================
 
-A request that meets no hazard reaches its first outbound flit in six cycles.
-Cycle 0 is the cycle in which RXREQFLITV is high.
+A request that meets no hazard reaches its first outbound flit six cycles
+after the cycle in which RXREQFLITV is high, which is cycle 0.
 
 =====  ========================================================================
 Cycle  Work
@@ -1174,10 +1174,15 @@ Cycle  Work
        RetryAck, or Comp with NDERR for a bad request
 2      filter bank read, pinned ways of the set
 3      tag compare of every way, hit way or victim way, owner and presence
-4      decision, action queued for the memory port or the snoop engine,
-       FLITPEND raised
-5      FLITV of the ReadNoSnp or of the first snoop
+4      decision, registered at the end of the cycle
+5      action queued for the memory port or the snoop engine
+6      FLITV of the ReadNoSnp or of the first snoop
 =====  ========================================================================
+
+The decision register of cycle 4 is not in the plan of the architecture, which
+has the flit in cycle 5. It was added because the decision fans out to the
+snoop engine, the data path and both links, and that path missed the clock by
+about 590 ps at full size (section 15).
 
 Admission takes one request per cycle. Only a full bank write queue stalls
 cycle 2, and a stall holds back RXREQ credits. Requests that leave a hazard
@@ -1227,7 +1232,7 @@ counting a retried request at the acceptance of its resend.
        later ones join the tail of the chain. They find the line gone.
    * - all BI_ENTRIES in use
      - A miss that needs a victim waits for a free back-invalidation entry.
-       The order among such waiters is free.
+       Waiters are served in the order of their decisions (section 5.10).
    * - data buffer lines
      - A line is allocated before DBIDResp or CompDBIDResp, before a snoop
        that can return data, and before a home-bound read. Two lines are kept
@@ -1931,7 +1936,7 @@ further misses wait in order (section 5.10). These cases carry no target.
 15 Design decisions
 ===================
 
-Five decisions change or complete the architecture after its second review.
+Seven decisions change or complete the architecture after its second review.
 The design review document holds the failing cases.
 
 =====  ========================================================================
@@ -1950,4 +1955,10 @@ Item   Decision
 5      Back-invalidations have their own BI_ENTRIES (24 at full size) beside
        the 96 request entries, and a back-invalidation takes a data line only
        when the victim has an owner.
+6      The decision of cycle 4 is registered before it reaches the snoop
+       engine, the data path and the links, so the first flit of a request
+       leaves in cycle 6, not in cycle 5 as planned. The idle latency is then
+       six cycles from the cycle of RXREQFLITV (section 14).
+7      The atomic ALU has three stages: the operand and old value, the 64-bit
+       add and compare, then the operation select and the merge into the line.
 =====  ========================================================================
