@@ -10,7 +10,9 @@ through it (operations that meet on the same state, full queues, errors and
 resets in mid-operation) and by recomputing its budgets. Items R1 to R11 come
 from the first pass over the plan. Items R12 to R16 come from a second pass
 after the sizes and the error paths were settled. Item M1 is a counterexample
-of the pipeline model. Every item was fixed in the plan, and the interface
+of the pipeline model. Items W1 to W5 come from the review of the widened
+response path (a second RXRSP channel, flop-driven outputs and the budget with
+a full filter). Every item was fixed in the plan, and the interface
 specification states the result.
 
 The findings are listed below with their covering test or run. Tests run in
@@ -190,9 +192,7 @@ planned (not written or not run yet).
        for 0.95 reads per cycle over the snoop round trip. A
        back-invalidation takes a data line only when the victim has an owner.
      - top_accept_rate_full_filter
-     - fails (listed): the 24 entries are not the limit (about 7 are in
-       use). RXRSP carries a SnpResp and a CompAck for every evicting read,
-       which caps such reads at 0.5 per cycle
+     - passes with the second response channel (W1)
    * - M1
      - The pin of a lookup is registered only at the end of cycle 5. A lookup
        of the same set three cycles behind samples the pins in its cycle 2,
@@ -202,6 +202,65 @@ planned (not written or not run yet).
      - The tracker registers the pin by the end of cycle 4 of the lookup.
      - pipeline model (make model, fails with PIN_STAGE 5),
        top_model_pin_register_stage
+     - passes
+   * - W1
+     - 0.95 address-disjoint reads per cycle need 1.9 DMT data flits per
+       cycle from the SN-F to the requesters. One SN-F data channel, or one
+       requester, gives 0.5 reads per cycle, so the shared pool fills and
+       acceptance halves whether the filter is warm or cold.
+     - high
+     - The specification states the partner rates of the acceptance test
+       (sections 9, 10 and 14.1): the SN-F takes a read and delivers two DAT
+       flits per cycle, each RN-F takes one DAT flit and sends one RSP flit per
+       cycle, and at least four requesters take part. The testbench models
+       enforce them. DMT off has no target.
+     - top_accept_rate_empty, top_accept_rate_full_filter
+     - passes
+   * - W2
+     - An RX entry frees in the cycle before the partner drops LINKACTIVEREQ,
+       and LCRDV, now driven from a flop, is high in the partner's first
+       DEACTIVATE cycle. A partner that ignores that credit returns one too
+       few, and the slice never drops LINKACTIVEACK.
+     - high
+     - No LCRDV from the cycle after the slice first samples the request low.
+       The partner counts a credit given in its first DEACTIVATE cycle and
+       returns it (section 4.2).
+     - link_deact_inflight, top_deact_credit_reduced,
+       top_deact_credit_full, link proofs (make formal)
+     - passes
+   * - W3
+     - A sender that steers by NodeID parity, or a partner with one RSP
+       channel, puts every flit on RXRSP0 and halves the rate. With RXRSP1
+       tied off the slice waits at deactivation for credits nobody holds.
+     - medium
+     - Senders are work-conserving across both channels. CTRL.RXRSP1_EN,
+       taken while the RX link is in STOP, turns RXRSP1 off, and the slice
+       then grants and counts no credit on it (section 4.4).
+     - link_rsp1_off, top_rsp1_off_deact_credit, top_rsp1_off_link_deact,
+       top_rsp1_off_rand_full, top_rand_8rnf_reduced_skew,
+       top_rand_8rnf_full_skew
+     - passes
+   * - W4
+     - With dirty victims a back-invalidation lives 60 to 80 cycles. A miss
+       that finds every back-invalidation entry in use waits, and each freed
+       entry goes to a newer lookup before it re-enters, so it can wait for
+       ever.
+     - medium
+     - Waiters queue in the order of their decisions, a freed entry is held
+       for the oldest, later misses join the queue while it is not empty, and
+       only its head is woken. Section 5.10 states the bound.
+     - trk_bi_queue, trk_full_bi_queue, top_bi_wait_dirty
+     - passes
+   * - W5
+     - A back-invalidation of a line held SD by one RN-F and SC by two
+       others. In one cycle two SnpResps arrive on RXRSP0 and RXRSP1 and the
+       SD holder's data flit on RXDAT. An engine that applies two updates per
+       cycle loses one, the count sticks and the way stays pinned.
+     - medium
+     - The snoop engine applies up to three updates to one context in a
+       cycle and computes completion on the merged result.
+     - snp_aligned, snp_aligned_red, top_snoop_three_updates,
+       top_compack_same_cycle, snoop engine proof (make formal)
      - passes
 
 2 Model findings
