@@ -7,32 +7,30 @@ module bh_snp_chk
 #(
     parameter int ENTRIES    = FULL_TRACKERS + FULL_BI_ENTRIES,
     parameter int IDX_W      = 7,
-    parameter int OUT_W      = 7,
     parameter int JOB_PTR_W  = 3,
     parameter int JOB_DEPTH  = 8,
-    parameter int DONE_DEPTH = 128
+    parameter int DONE_DEPTH = 128,
+    parameter int CHANNELS   = 3,
+    parameter int PUSH_W     = 3
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    job_accept,
-    input logic      [  IDX_W-1:0] job_idx,
-    input logic                    job_push,
-    input logic      [JOB_PTR_W:0] job_count,
-    input logic                    done_valid,
-    input logic      [  IDX_W-1:0] done_idx,
-    input logic      [    IDX_W:0] done_count,
-    input logic      [        1:0] done_pushes,
-    input logic                    rsp_accept,
-    input logic      [  IDX_W-1:0] rsp_idx,
-    input logic      [  OUT_W-1:0] rsp_out,
-    input logic                    dat_accept,
-    input logic                    dat_second,
-    input logic      [  IDX_W-1:0] dat_idx,
-    input logic      [  OUT_W-1:0] dat_out,
-    input logic                    same_idx,
-    input logic                    txsnp_valid,
-    input logic                    txsnp_ready,
-    input snp_flit_t               txsnp_flit
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    job_accept,
+    input logic      [       IDX_W-1:0]            job_idx,
+    input logic                                    job_push,
+    input logic      [     JOB_PTR_W:0]            job_count,
+    input logic                                    done_valid,
+    input logic      [       IDX_W-1:0]            done_idx,
+    input logic      [         IDX_W:0]            done_count,
+    input logic      [      PUSH_W-1:0]            done_pushes,
+    input logic      [    CHANNELS-1:0]            taken,
+    input logic      [    CHANNELS-1:0]            closed,
+    input logic      [    CHANNELS-1:0][IDX_W-1:0] update_idx,
+    input logic                                    err_valid,
+    input logic      [ERR_EVENTS_W-1:0]            err_count,
+    input logic                                    txsnp_valid,
+    input logic                                    txsnp_ready,
+    input snp_flit_t                               txsnp_flit
 );
 
   // Jobs the tracker has started and not yet seen finish
@@ -70,23 +68,29 @@ module bh_snp_chk
   // ===========================================================================
   // Responses
   // ===========================================================================
-  a_rsp_live :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_accept |-> job_live_q[rsp_idx])
-  else $error("snoop response taken by index %0d with no job", rsp_idx);
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+    a_taken_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        taken[channel] |-> job_live_q[update_idx[channel]])
+    else $error("channel %0d update taken by index %0d with no job", channel, update_idx[channel]);
 
-  a_dat_live :
-  assert property (@(posedge clk) disable iff (!rst_n) dat_accept |-> job_live_q[dat_idx])
-  else $error("snoop data taken by index %0d with no job", dat_idx);
+    a_closed_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) closed[channel] |-> taken[channel])
+    else $error("channel %0d closed index %0d without an update", channel, update_idx[channel]);
 
-  a_rsp_count :
+    // One completion per context and cycle
+    for (genvar other = channel + 1; other < CHANNELS; other++) begin : g_other
+      a_close_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          closed[channel] && closed[other] |-> update_idx[channel] != update_idx[other])
+      else $error("index %0d closed on channels %0d and %0d", update_idx[channel], channel, other);
+    end
+  end
+
+  a_err_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_accept |-> int'(rsp_out) >= 1 + int'(same_idx && dat_second))
-  else $error("outstanding count of index %0d below zero", rsp_idx);
-
-  a_dat_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dat_second |-> int'(dat_out) >= 1 + int'(same_idx))
-  else $error("outstanding count of index %0d below zero", dat_idx);
+      err_valid == (err_count != '0) && int'(err_count) <= CHANNELS)
+  else $error("error report of %0d events with valid %0b", err_count, err_valid);
 
   // ===========================================================================
   // Handshakes
@@ -106,10 +110,11 @@ endmodule
 bind bh_snp_engine bh_snp_chk #(
     .ENTRIES   (ENTRIES),
     .IDX_W     (IDX_W),
-    .OUT_W     (OUT_W),
     .JOB_PTR_W (JOB_PTR_W),
     .JOB_DEPTH (JOB_DEPTH),
-    .DONE_DEPTH(DONE_DEPTH)
+    .DONE_DEPTH(DONE_DEPTH),
+    .CHANNELS  (CHANNELS),
+    .PUSH_W    (PUSH_W)
 ) u_snp_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -121,14 +126,11 @@ bind bh_snp_engine bh_snp_chk #(
     .done_idx   (snp.done_idx),
     .done_count (done_count_q),
     .done_pushes(done_pushes),
-    .rsp_accept (rsp_accept),
-    .rsp_idx    (rsp_idx_q),
-    .rsp_out    (rsp_out),
-    .dat_accept (dat_accept),
-    .dat_second (dat_second),
-    .dat_idx    (dat_idx_q),
-    .dat_out    (dat_out),
-    .same_idx   (same_idx),
+    .taken      (taken),
+    .closed     (closed),
+    .update_idx (update_idx),
+    .err_valid  (err.valid),
+    .err_count  (err.count),
     .txsnp_valid(txsnp.valid),
     .txsnp_ready(txsnp.ready),
     .txsnp_flit (txsnp.flit)

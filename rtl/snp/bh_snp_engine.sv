@@ -15,9 +15,7 @@ module bh_snp_engine
           bh_snp_if.engine                  snp,
           bh_snp_chan_if.src                txsnp,
           bh_rsp_chan_if.mon                rxrsp0,
-          // verilator lint_off UNUSEDSIGNAL
           bh_rsp_chan_if.mon                rxrsp1,
-          // verilator lint_on UNUSEDSIGNAL
           bh_dat_chan_if.mon                rxdat,
           bh_err_if.src                     err
 );
@@ -27,8 +25,14 @@ module bh_snp_engine
   localparam int JOB_DEPTH = 8;
   localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
   localparam int DONE_DEPTH = 2 ** IDX_W;
-  localparam int ERRQ_DEPTH = 4;
-  localparam int ERRQ_PTR_W = $clog2(ERRQ_DEPTH);
+
+  // Update channels, in the order they are applied to one context
+  localparam int CHANNELS = 3;
+  localparam int CH_RSP0 = 0;
+  localparam int CH_RSP1 = 1;
+  localparam int CH_DAT = 2;
+  localparam int PUSH_PORTS = CHANNELS + 1;
+  localparam int PUSH_W = $clog2(PUSH_PORTS + 1);
 
   typedef struct packed {
     logic [IDX_W-1:0]       idx;
@@ -42,20 +46,24 @@ module bh_snp_engine
     logic [QOS_W-1:0]       qos;
   } job_t;
 
+  // What one snoop response flit adds to its context
   typedef struct packed {
-    logic [NODEID_W-1:0] src_id;
-    logic                fwded;
-    logic                data;
-    logic                ptl;
-    logic [RESP_W-1:0]   resp;
-    logic [RESP_W-1:0]   fwd_state;
-    resp_err_e           resp_err;
-  } resp_t;
+    logic [NUM_RNF-1:0] holder;
+    logic               owner;
+    logic [RNF_W-1:0]   owner_id;
+    logic               data;
+    logic               ptl;
+    logic               dirty;
+    logic               fwded;
+    logic [RESP_W-1:0]  fwd_state;
+    resp_err_e          resp_err;
+  } delta_t;
 
   typedef struct packed {
-    logic                valid;
+    logic [IDX_W-1:0]    idx;
     logic [NODEID_W-1:0] src_id;
-  } err_event_t;
+    delta_t              delta;
+  } update_t;
 
   // ===========================================================================
   // Job queue
@@ -93,8 +101,8 @@ module bh_snp_engine
   // Multicast
   // ===========================================================================
   logic      [NUM_RNF-1:0] lowest;
-  logic      [NUM_RNF-1:0] remaining;
-  logic      [NUM_RNF-1:0] below_in;
+  logic      [NUM_RNF-1:0] head_targets;
+  logic      [NUM_RNF-1:0] head_remaining;
   logic      [NUM_RNF-1:0] remaining_in;
   logic      [NUM_RNF-1:0] many_in;
   logic      [NUM_RNF-1:0] any_in;
@@ -102,26 +110,33 @@ module bh_snp_engine
   logic                    snp_fire;
   snp_flit_t               snp_flit;
 
+  // Bits above the lowest set bit, by a prefix OR. An increment would
+  // ripple through every target bit.
+  function automatic logic [NUM_RNF-1:0] above_lowest(input logic [NUM_RNF-1:0] targets);
+    logic [NUM_RNF-1:0] spread;
+    spread = targets;
+    for (int shift = 1; shift < NUM_RNF; shift *= 2) spread |= spread << shift;
+    return spread << 1;
+  endfunction
+
   always_comb begin
-    lowest = job_cur.targets & (~job_cur.targets + NUM_RNF'(1));
+    lowest = job_cur.targets & ~above_lowest(job_cur.targets);
     target = '0;
     for (int rnf = 0; rnf < NUM_RNF; rnf++) begin
       if (lowest[rnf]) target |= RNF_W'(rnf);
     end
-    remaining = job_cur.targets & ~lowest;
   end
 
-  // The bypass decision for an arriving job is taken from its own targets,
-  // by a prefix OR and a pair tree, to keep the increment above off the path
-  // from the tracker decision to the queue write.
-  always_comb begin
-    below_in = job_in.targets;
-    for (int shift = 1; shift < NUM_RNF; shift *= 2) below_in |= below_in << shift;
-    below_in     = below_in << 1;
-    remaining_in = job_in.targets & below_in;
+  // The queue head and an arriving job each get their own remaining
+  // targets, so no path runs from the tracker through the bypass mux into
+  // the queue.
+  assign head_targets   = job_q[job_head_q].targets;
+  assign head_remaining = head_targets & above_lowest(head_targets);
+  assign remaining_in   = job_in.targets & above_lowest(job_in.targets);
 
-    any_in       = job_in.targets;
-    many_in      = '0;
+  always_comb begin
+    any_in  = job_in.targets;
+    many_in = '0;
     for (int width = NUM_RNF; width > 1; width = (width + 1) / 2) begin
       for (int pair = 0; pair < (width + 1) / 2; pair++) begin
         if (2 * pair + 1 < width) begin
@@ -154,7 +169,7 @@ module bh_snp_engine
   assign txsnp.flit = snp_flit;
   assign snp_fire = txsnp.valid && txsnp.ready;
 
-  assign job_pop = !job_empty && snp_fire && remaining == '0;
+  assign job_pop = !job_empty && snp_fire && head_remaining == '0;
   assign job_push = job_accept && any_in[0] && !(job_empty && snp_fire && !many_in[0]);
   assign push_targets = (job_empty && snp_fire) ? remaining_in : snp.job_targets;
 
@@ -171,7 +186,7 @@ module bh_snp_engine
   end
 
   always_ff @(posedge clk) begin
-    if (!job_empty && snp_fire && remaining != '0) job_q[job_head_q].targets <= remaining;
+    if (!job_empty && snp_fire && head_remaining != '0) job_q[job_head_q].targets <= head_remaining;
     if (job_push) begin
       job_q[job_tail_q]         <= job_in;
       job_q[job_tail_q].targets <= push_targets;
@@ -181,59 +196,113 @@ module bh_snp_engine
   // ===========================================================================
   // Response capture
   // ===========================================================================
-  // Both channels always sink, so each flit is registered here and applied
-  // to its context in the next cycle.
-  logic              rsp_valid_q;
-  logic  [IDX_W-1:0] rsp_idx_q;
-  resp_t             rsp_q;
-  logic              dat_valid_q;
-  logic  [IDX_W-1:0] dat_idx_q;
-  resp_t             dat_q;
-  logic              rsp_high_q;
-  logic              dat_high_q;
-  logic              rsp_mine;
-  logic              dat_mine;
+  // Both RSP channels and RXDAT always sink. Each flit is decoded and
+  // registered here and applied to its context in the next cycle.
+  function automatic update_t decode(
+      input logic [NODEID_W-1:0] src_id, input logic [IDX_W-1:0] idx, input logic data,
+      input logic ptl, input logic fwded, input logic [RESP_W-1:0] resp,
+      input logic [RESP_W-1:0] fwd_state, input logic [RESP_ERR_W-1:0] resp_err);
+    update_t update;
+    update.idx          = idx;
+    update.src_id       = src_id;
+    update.delta.holder = '0;
+    if (resp[1:0] != RESP_I[1:0] && int'(src_id) < NUM_RNF) begin
+      update.delta.holder[src_id[RNF_W-1:0]] = 1'b1;
+    end
+    update.delta.owner     = resp[1:0] == RESP_SD[1:0] || resp[1:0] == RESP_UC[1:0];
+    update.delta.owner_id  = src_id[RNF_W-1:0];
+    update.delta.data      = data;
+    update.delta.ptl       = ptl;
+    update.delta.dirty     = (data || ptl) && resp_pass_dirty(resp);
+    update.delta.fwded     = fwded;
+    update.delta.fwd_state = fwd_state;
+    update.delta.resp_err  = resp_err_e'(resp_err);
+    return update;
+  endfunction
 
-  assign rsp_mine = rxrsp0.valid && rxrsp0.ready
-                 && (rxrsp0.flit.opcode == RSP_SNP_RESP || rxrsp0.flit.opcode == RSP_SNP_RESP_FWDED);
-  assign dat_mine = rxdat.valid && rxdat.ready
-                 && (rxdat.flit.opcode == DAT_SNP_RESP_DATA
-                     || rxdat.flit.opcode == DAT_SNP_RESP_DATA_PTL
-                     || rxdat.flit.opcode == DAT_SNP_RESP_DATA_FWDED);
+  function automatic logic is_snoop_rsp(input logic [RSP_OPCODE_W-1:0] opcode);
+    return opcode == RSP_SNP_RESP || opcode == RSP_SNP_RESP_FWDED;
+  endfunction
+
+  logic    [CHANNELS-1:0]            arrive;
+  logic    [CHANNELS-1:0]            in_range;
+  update_t                           arrival     [CHANNELS];
+  logic    [CHANNELS-1:0]            upd_valid_q;
+  logic    [ ENTRIES-1:0]            upd_hit_q   [CHANNELS];
+  update_t                           upd_q       [CHANNELS];
+  logic    [CHANNELS-1:0][IDX_W-1:0] update_idx;
+
+  assign arrive[CH_RSP0] = rxrsp0.valid && rxrsp0.ready && is_snoop_rsp(rxrsp0.flit.opcode);
+  assign arrive[CH_RSP1] = rxrsp1.valid && rxrsp1.ready && is_snoop_rsp(rxrsp1.flit.opcode);
+  assign arrive[CH_DAT]  = rxdat.valid && rxdat.ready
+                        && (rxdat.flit.opcode == DAT_SNP_RESP_DATA
+                            || rxdat.flit.opcode == DAT_SNP_RESP_DATA_PTL
+                            || rxdat.flit.opcode == DAT_SNP_RESP_DATA_FWDED);
+
+  assign in_range[CH_RSP0] = (rxrsp0.flit.txn_id >> IDX_W) == '0;
+  assign in_range[CH_RSP1] = (rxrsp1.flit.txn_id >> IDX_W) == '0;
+  assign in_range[CH_DAT] = (rxdat.flit.txn_id >> IDX_W) == '0;
+
+  assign arrival[CH_RSP0] = decode(
+      rxrsp0.flit.src_id,
+      rxrsp0.flit.txn_id[IDX_W-1:0],
+      1'b0,
+      1'b0,
+      rxrsp0.flit.opcode == RSP_SNP_RESP_FWDED,
+      rxrsp0.flit.resp,
+      rxrsp0.flit.fwd_state,
+      rxrsp0.flit.resp_err
+  );
+  assign arrival[CH_RSP1] = decode(
+      rxrsp1.flit.src_id,
+      rxrsp1.flit.txn_id[IDX_W-1:0],
+      1'b0,
+      1'b0,
+      rxrsp1.flit.opcode == RSP_SNP_RESP_FWDED,
+      rxrsp1.flit.resp,
+      rxrsp1.flit.fwd_state,
+      rxrsp1.flit.resp_err
+  );
+  assign arrival[CH_DAT] = decode(
+      rxdat.flit.src_id,
+      rxdat.flit.txn_id[IDX_W-1:0],
+      rxdat.flit.opcode != DAT_SNP_RESP_DATA_PTL,
+      rxdat.flit.opcode == DAT_SNP_RESP_DATA_PTL,
+      rxdat.flit.opcode == DAT_SNP_RESP_DATA_FWDED,
+      rxdat.flit.resp,
+      rxdat.flit.fwd_state,
+      rxdat.flit.resp_err
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-      dat_valid_q <= 1'b0;
+      upd_valid_q <= '0;
     end else begin
-      rsp_valid_q <= rsp_mine;
-      dat_valid_q <= dat_mine;
+      upd_valid_q <= arrive;
+    end
+  end
+
+  // The context each flit addresses is decoded before the register, to
+  // keep the index compare off the context update.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < CHANNELS; channel++) upd_hit_q[channel] <= '0;
+    end else begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          upd_hit_q[channel][entry] <= arrive[channel] && in_range[channel]
+                                    && arrival[channel].idx == IDX_W'(entry);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_mine) begin
-      rsp_idx_q <= rxrsp0.flit.txn_id[IDX_W-1:0];
-      rsp_q.src_id <= rxrsp0.flit.src_id;
-      rsp_q.fwded <= rxrsp0.flit.opcode == RSP_SNP_RESP_FWDED;
-      rsp_q.data <= 1'b0;
-      rsp_q.ptl <= 1'b0;
-      rsp_q.resp <= rxrsp0.flit.resp;
-      rsp_q.fwd_state <= rxrsp0.flit.fwd_state;
-      rsp_q.resp_err <= resp_err_e'(rxrsp0.flit.resp_err);
-      rsp_high_q <= (rxrsp0.flit.txn_id >> IDX_W) != '0;
-    end
-    if (dat_mine) begin
-      dat_idx_q <= rxdat.flit.txn_id[IDX_W-1:0];
-      dat_q.src_id <= rxdat.flit.src_id;
-      dat_q.fwded <= rxdat.flit.opcode == DAT_SNP_RESP_DATA_FWDED;
-      dat_q.data <= rxdat.flit.opcode != DAT_SNP_RESP_DATA_PTL;
-      dat_q.ptl <= rxdat.flit.opcode == DAT_SNP_RESP_DATA_PTL;
-      dat_q.resp <= rxdat.flit.resp;
-      dat_q.fwd_state <= rxdat.flit.fwd_state;
-      dat_q.resp_err <= resp_err_e'(rxdat.flit.resp_err);
-      dat_high_q <= (rxdat.flit.txn_id >> IDX_W) != '0;
-    end
+    for (int channel = 0; channel < CHANNELS; channel++) upd_q[channel] <= arrival[channel];
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) update_idx[channel] = upd_q[channel].idx;
   end
 
   // ===========================================================================
@@ -251,51 +320,41 @@ module bh_snp_engine
     resp_err_e          resp_err;
   } summary_t;
 
-  function automatic summary_t absorb(input summary_t sum, input resp_t hit);
+  function automatic summary_t absorb(input summary_t sum, input delta_t update);
     summary_t next;
-    next = sum;
-    if (hit.resp[1:0] != RESP_I[1:0] && int'(hit.src_id) < NUM_RNF) begin
-      next.holders[hit.src_id[RNF_W-1:0]] = 1'b1;
-    end
-    if (hit.resp[1:0] == RESP_SD[1:0] || hit.resp[1:0] == RESP_UC[1:0]) begin
+    next         = sum;
+    next.holders = sum.holders | update.holder;
+    if (update.owner) begin
       next.owner_valid = 1'b1;
-      next.owner       = hit.src_id[RNF_W-1:0];
+      next.owner       = update.owner_id;
     end
-    next.data  = sum.data | hit.data;
-    next.ptl   = sum.ptl | hit.ptl;
-    next.dirty = sum.dirty | ((hit.data || hit.ptl) && resp_pass_dirty(hit.resp));
-    if (hit.fwded) begin
+    next.data  = sum.data | update.data;
+    next.ptl   = sum.ptl | update.ptl;
+    next.dirty = sum.dirty | update.dirty;
+    if (update.fwded) begin
       next.fwded     = 1'b1;
-      next.fwd_state = hit.fwd_state;
+      next.fwd_state = update.fwd_state;
     end
-    if (hit.resp_err > sum.resp_err) next.resp_err = hit.resp_err;
+    if (update.resp_err > sum.resp_err) next.resp_err = update.resp_err;
     return next;
   endfunction
 
-  logic     [ENTRIES-1:0] live_q;
-  logic     [  OUT_W-1:0] outstanding_q   [ENTRIES];
-  logic     [ENTRIES-1:0] odd_flit_q;
-  summary_t               summary_q       [ENTRIES];
+  logic     [   OUT_W-1:0] outstanding_q   [ ENTRIES];
+  logic     [ ENTRIES-1:0] odd_flit_q;
+  summary_t                summary_q       [ ENTRIES];
 
-  logic                   rsp_live;
-  logic                   dat_live;
-  logic                   dat_odd;
-  summary_t               pop_summary;
-  logic                   rsp_accept;
-  logic                   dat_accept;
-  logic                   dat_second;
-  logic                   same_idx;
-  logic     [  OUT_W-1:0] rsp_out;
-  logic     [  OUT_W-1:0] dat_out;
-  logic     [  OUT_W-1:0] job_popcount;
-  logic                   rsp_last;
-  logic                   dat_last;
-  logic                   zero_job;
-  logic     [  IDX_W-1:0] done_pop_idx;
-  logic                   done_pop;
-  logic                   start_q;
-  logic     [  IDX_W-1:0] start_idx_q;
-  logic     [NUM_RNF-1:0] start_targets_q;
+  logic     [ ENTRIES-1:0] taken_by        [CHANNELS];
+  logic     [ ENTRIES-1:0] closed_by       [CHANNELS];
+  logic     [CHANNELS-1:0] taken;
+  logic     [CHANNELS-1:0] closed;
+  summary_t                pop_summary;
+  logic     [   OUT_W-1:0] job_popcount;
+  logic                    zero_job;
+  logic     [   IDX_W-1:0] done_pop_idx;
+  logic                    done_pop;
+  logic                    start_q;
+  logic     [   IDX_W-1:0] start_idx_q;
+  logic     [ NUM_RNF-1:0] start_targets_q;
 
   // Contexts start one cycle after the job is accepted, to keep the target
   // count off the tracker decision path. The first response can only be
@@ -322,101 +381,110 @@ module bh_snp_engine
 
   assign zero_job = start_q && start_targets_q == '0;
 
-  // Context reads, with indices past the last entry reading as idle
-  always_comb begin
-    rsp_out     = '0;
-    dat_out     = '0;
-    rsp_live    = 1'b0;
-    dat_live    = 1'b0;
-    dat_odd     = 1'b0;
-    pop_summary = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      rsp_out |= outstanding_q[entry] & {OUT_W{rsp_idx_q == IDX_W'(entry)}};
-      dat_out |= outstanding_q[entry] & {OUT_W{dat_idx_q == IDX_W'(entry)}};
-      rsp_live |= live_q[entry] && rsp_idx_q == IDX_W'(entry);
-      dat_live |= live_q[entry] && dat_idx_q == IDX_W'(entry);
-      dat_odd |= odd_flit_q[entry] && dat_idx_q == IDX_W'(entry);
-      pop_summary |= summary_q[entry] & {$bits(summary_t) {done_pop_idx == IDX_W'(entry)}};
-    end
-  end
-
-  // A response is taken only by a live context that still waits for one
-  always_comb begin
-    rsp_accept = rsp_valid_q && !rsp_high_q && rsp_live && rsp_out != '0;
-    same_idx   = rsp_accept && rsp_idx_q == dat_idx_q;
-    dat_accept = dat_valid_q && !dat_high_q && dat_live && (dat_out - OUT_W'(same_idx)) != '0;
-    dat_second = dat_accept && dat_odd;
-    rsp_last   = rsp_accept && (rsp_out - 1'b1 - OUT_W'(same_idx && dat_second)) == '0;
-    dat_last   = dat_second && !same_idx && dat_out == OUT_W'(1);
-  end
-
+  // Every context applies all of its updates of the cycle at once, in
+  // channel order. An update is taken only while a response is still
+  // outstanding after the ones ahead of it, and a data flit holds its
+  // response until its second half.
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_context
-    logic     start;
-    logic     rsp_hit;
-    logic     dat_hit;
-    logic     finish;
-    summary_t summary_next;
-
-    assign start   = start_q && start_idx_q == IDX_W'(entry);
-    assign rsp_hit = rsp_accept && rsp_idx_q == IDX_W'(entry);
-    assign dat_hit = dat_accept && dat_idx_q == IDX_W'(entry);
-    assign finish  = done_pop && done_pop_idx == IDX_W'(entry);
+    logic     [CHANNELS-1:0] hit;
+    logic     [CHANNELS-1:0] take;
+    logic     [         1:0] spent;
+    logic                    finish;
+    logic                    start;
+    summary_t                merged;
 
     always_comb begin
-      summary_next = summary_q[entry];
-      if (rsp_hit) summary_next = absorb(summary_next, rsp_q);
-      if (dat_hit) summary_next = absorb(summary_next, dat_q);
+      for (int channel = 0; channel < CHANNELS; channel++) hit[channel] = upd_hit_q[channel][entry];
     end
 
+    assign take[CH_RSP0] = hit[CH_RSP0] && outstanding_q[entry] != '0;
+    assign take[CH_RSP1] = hit[CH_RSP1] && outstanding_q[entry] > OUT_W'(take[CH_RSP0]);
+    assign take[CH_DAT] = hit[CH_DAT]
+        && outstanding_q[entry] > OUT_W'(take[CH_RSP0]) + OUT_W'(take[CH_RSP1]);
+
+    assign spent = 2'(take[CH_RSP0]) + 2'(take[CH_RSP1]) + 2'(take[CH_DAT] && odd_flit_q[entry]);
+    assign finish = spent != '0 && outstanding_q[entry] == OUT_W'(spent);
+    assign start = start_q && start_idx_q == IDX_W'(entry);
+
+    // The first channel that takes an update reports the completion
+    assign taken_by[CH_RSP0][entry] = take[CH_RSP0];
+    assign taken_by[CH_RSP1][entry] = take[CH_RSP1];
+    assign taken_by[CH_DAT][entry] = take[CH_DAT];
+    assign closed_by[CH_RSP0][entry] = finish && take[CH_RSP0];
+    assign closed_by[CH_RSP1][entry] = finish && take[CH_RSP1] && !take[CH_RSP0];
+    assign closed_by[CH_DAT][entry] = finish && take[CH_DAT] && !take[CH_RSP0] && !take[CH_RSP1];
+
+    always_comb begin
+      merged = summary_q[entry];
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        if (take[channel]) merged = absorb(merged, upd_q[channel].delta);
+      end
+    end
+
+    // A context with nothing outstanding takes no update, so only the count
+    // carries a reset.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        live_q[entry] <= 1'b0;
+        outstanding_q[entry] <= '0;
       end else if (start) begin
-        live_q[entry] <= 1'b1;
-      end else if (finish) begin
-        live_q[entry] <= 1'b0;
+        outstanding_q[entry] <= job_popcount;
+      end else begin
+        outstanding_q[entry] <= outstanding_q[entry] - OUT_W'(spent);
       end
     end
 
-    // Counts and summary load at job start and are read only while live,
-    // so they carry no reset.
     always_ff @(posedge clk) begin
       if (start) begin
-        outstanding_q[entry] <= job_popcount;
-        odd_flit_q[entry]    <= 1'b0;
-        summary_q[entry]     <= '0;
+        odd_flit_q[entry] <= 1'b0;
+        summary_q[entry]  <= '0;
       end else begin
-        outstanding_q[entry] <= outstanding_q[entry] - OUT_W'(rsp_hit)
-                              - OUT_W'(dat_hit && odd_flit_q[entry]);
-        if (dat_hit) odd_flit_q[entry] <= !odd_flit_q[entry];
-        summary_q[entry] <= summary_next;
+        odd_flit_q[entry] <= odd_flit_q[entry] ^ take[CH_DAT];
+        summary_q[entry]  <= merged;
       end
+    end
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      taken[channel]  = |taken_by[channel];
+      closed[channel] = |closed_by[channel];
+    end
+  end
+
+  always_comb begin
+    pop_summary = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      pop_summary |= summary_q[entry] & {$bits(summary_t) {done_pop_idx == IDX_W'(entry)}};
     end
   end
 
   // ===========================================================================
   // Done queue
   // ===========================================================================
-  // Every live context is queued at most once, so a queue as deep as the
+  // Every context is queued at most once per job, so a queue as deep as the
   // index space never overflows.
-  logic [IDX_W-1:0] done_fifo_q  [DONE_DEPTH];
-  logic [IDX_W-1:0] done_head_q;
-  logic [IDX_W-1:0] done_tail_q;
-  logic [  IDX_W:0] done_count_q;
-  logic [      1:0] done_pushes;
-  logic [IDX_W-1:0] push_idx     [         3];
-  logic             push_valid   [         3];
+  logic [ IDX_W-1:0] done_fifo_q  [DONE_DEPTH];
+  logic [ IDX_W-1:0] done_head_q;
+  logic [ IDX_W-1:0] done_tail_q;
+  logic [   IDX_W:0] done_count_q;
+  logic [PUSH_W-1:0] done_pushes;
+  logic [ IDX_W-1:0] push_idx     [PUSH_PORTS];
+  logic              push_valid   [PUSH_PORTS];
 
-  assign push_valid[0] = rsp_last;
-  assign push_idx[0]   = rsp_idx_q;
-  assign push_valid[1] = dat_last;
-  assign push_idx[1]   = dat_idx_q;
-  assign push_valid[2] = zero_job;
-  assign push_idx[2]   = start_idx_q;
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      push_valid[channel] = closed[channel];
+      push_idx[channel]   = update_idx[channel];
+    end
+    push_valid[CHANNELS] = zero_job;
+    push_idx[CHANNELS] = start_idx_q;
 
-  assign done_pushes   = 2'(push_valid[0]) + 2'(push_valid[1]) + 2'(push_valid[2]);
-  assign done_pop      = done_count_q != '0;
-  assign done_pop_idx  = done_fifo_q[done_head_q];
+    done_pushes = '0;
+    for (int port = 0; port < PUSH_PORTS; port++) done_pushes += PUSH_W'(push_valid[port]);
+  end
+
+  assign done_pop     = done_count_q != '0;
+  assign done_pop_idx = done_fifo_q[done_head_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -433,7 +501,7 @@ module bh_snp_engine
   always_ff @(posedge clk) begin
     logic [IDX_W-1:0] slot;
     slot = done_tail_q;
-    for (int port = 0; port < 3; port++) begin
+    for (int port = 0; port < PUSH_PORTS; port++) begin
       if (push_valid[port]) begin
         done_fifo_q[slot] <= push_idx[port];
         slot = slot + 1'b1;
@@ -478,78 +546,44 @@ module bh_snp_engine
   // ===========================================================================
   // Unknown index errors
   // ===========================================================================
-  // Both channels can miss in one cycle, so misses wait in a short queue.
-  // A miss that finds the queue full is lost from the log only.
-  err_event_t                  errq_q       [ERRQ_DEPTH];
-  logic       [ERRQ_PTR_W-1:0] errq_head_q;
-  logic       [ERRQ_PTR_W-1:0] errq_tail_q;
-  logic       [  ERRQ_PTR_W:0] errq_count_q;
-  err_event_t                  miss         [         2];
-  logic       [           1:0] miss_pushes;
-  logic                        errq_pop;
-
-  assign miss[0].valid  = rsp_valid_q && !rsp_accept;
-  assign miss[0].src_id = rsp_q.src_id;
-  assign miss[1].valid  = dat_valid_q && !dat_accept;
-  assign miss[1].src_id = dat_q.src_id;
+  // Every flit that no context takes is one event. All of a cycle's events
+  // are reported together, with the source of the first in channel order.
+  logic [    CHANNELS-1:0] miss;
+  logic [ERR_EVENTS_W-1:0] miss_count;
+  logic [    NODEID_W-1:0] miss_src;
+  logic                    err_valid_q;
+  logic [ERR_EVENTS_W-1:0] err_count_q;
+  logic [    NODEID_W-1:0] err_src_q;
 
   always_comb begin
-    logic [ERRQ_PTR_W:0] room;
-    room        = (ERRQ_PTR_W + 1)'(ERRQ_DEPTH) - errq_count_q;
-    miss_pushes = '0;
-    for (int port = 0; port < 2; port++) begin
-      if (miss[port].valid && (ERRQ_PTR_W + 1)'(miss_pushes) < room) miss_pushes += 1'b1;
+    miss_count = '0;
+    miss_src   = '0;
+    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
+      miss[channel] = upd_valid_q[channel] && !taken[channel];
+      miss_count += ERR_EVENTS_W'(miss[channel]);
+      if (miss[channel]) miss_src = upd_q[channel].src_id;
     end
   end
-
-  assign errq_pop = errq_count_q != '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      errq_head_q  <= '0;
-      errq_tail_q  <= '0;
-      errq_count_q <= '0;
-    end else begin
-      errq_tail_q  <= errq_tail_q + ERRQ_PTR_W'(miss_pushes);
-      errq_head_q  <= errq_head_q + ERRQ_PTR_W'(errq_pop);
-      errq_count_q <= errq_count_q + (ERRQ_PTR_W + 1)'(miss_pushes) - (ERRQ_PTR_W + 1)'(errq_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [ERRQ_PTR_W-1:0] slot;
-    logic [           1:0] written;
-    slot    = errq_tail_q;
-    written = '0;
-    for (int port = 0; port < 2; port++) begin
-      if (miss[port].valid && written < miss_pushes) begin
-        errq_q[slot] <= miss[port];
-        slot = slot + 1'b1;
-        written += 1'b1;
-      end
-    end
-  end
-
-  logic                err_valid_q;
-  logic [NODEID_W-1:0] err_src_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
+      err_count_q <= '0;
     end else begin
-      err_valid_q <= errq_pop;
+      err_valid_q <= miss != '0;
+      err_count_q <= miss_count;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (errq_pop) err_src_q <= errq_q[errq_head_q].src_id;
+    if (miss != '0) err_src_q <= miss_src;
   end
 
-  assign err.valid    = err_valid_q;
-  assign err.err_type = ERR_UNKNOWN_DBID;
-  assign err.addr     = '0;
-  assign err.src_id   = err_src_q;
-  assign err.count     = ERR_EVENTS_W'(err.valid);
-  assign err.type_mask = err_type_bit(err.valid, err.err_type);
+  assign err.valid     = err_valid_q;
+  assign err.count     = err_count_q;
+  assign err.type_mask = err_type_bit(err_valid_q, ERR_UNKNOWN_DBID);
+  assign err.err_type  = ERR_UNKNOWN_DBID;
+  assign err.addr      = '0;
+  assign err.src_id    = err_src_q;
 
 endmodule

@@ -12,7 +12,11 @@ module tb_snp;
   localparam int RNF_W = $clog2(NUM_RNF);
   localparam int WATCHDOG = 300000;
   localparam int DONE_LAG = 40;
+  localparam int ERR_LAG = 4;
+  localparam int RSP_CHANNELS = 2;
+  localparam int ANY_CHANNEL = -1;
   localparam logic [NODEID_W-1:0] HOME_ID = 7'd101;
+  localparam logic [ERR_TYPES-1:0] UNKNOWN_BIT = ERR_TYPES'(1) << ERR_UNKNOWN_DBID;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -23,16 +27,15 @@ module tb_snp;
       .IDX_W  (IDX_W)
   ) snp ();
   bh_snp_chan_if txsnp ();
-  bh_rsp_chan_if rxrsp ();
+  bh_rsp_chan_if rxrsp0 ();
   bh_rsp_chan_if rxrsp1 ();
-  assign rxrsp1.valid = 1'b0;
-  assign rxrsp1.ready = 1'b1;
-  assign rxrsp1.flit  = '0;
   bh_dat_chan_if rxdat ();
   bh_err_if err ();
 
-  assign rxrsp.ready = 1'b1;
-  assign rxdat.ready = 1'b1;
+  // Every response channel sinks in every cycle
+  assign rxrsp0.ready = 1'b1;
+  assign rxrsp1.ready = 1'b1;
+  assign rxdat.ready  = 1'b1;
 
   bh_snp_engine #(
       .NUM_RNF(NUM_RNF),
@@ -44,7 +47,7 @@ module tb_snp;
       .node_id(HOME_ID),
       .snp    (snp.engine),
       .txsnp  (txsnp.src),
-      .rxrsp0 (rxrsp.mon),
+      .rxrsp0 (rxrsp0.mon),
       .rxrsp1 (rxrsp1.mon),
       .rxdat  (rxdat.mon),
       .err    (err.src)
@@ -75,15 +78,27 @@ module tb_snp;
     resp_err_e          resp_err;
   } summary_t;
 
+  // A stray flit names no context that waits for it and must be logged
   typedef struct {
     int        due;
+    int        channel;
+    bit        stray;
     rsp_flit_t flit;
   } rsp_item_t;
 
   typedef struct {
     int        due;
+    bit        stray;
+    bit        completes;
     dat_flit_t flit;
   } dat_item_t;
+
+  // Unknown-DBID events driven in one cycle
+  typedef struct {
+    int                  cycle;
+    int                  count;
+    logic [NODEID_W-1:0] src_id;
+  } err_group_t;
 
   // Response kinds the responder model picks from
   typedef enum {
@@ -94,29 +109,34 @@ module tb_snp;
     R_DATA_FWDED
   } kind_e;
 
-  int                       cycle = 0;
-  int                       errors = 0;
-  job_t                     job_queue             [$];
-  rsp_item_t                rsp_sched             [$];
-  dat_item_t                dat_sched             [$];
-  summary_t                 expect_sum            [int];
-  int                       expect_count          [int];
-  int                       delivered             [int];
-  int                       last_delivery         [int];
-  bit                       job_live              [int];
-  int                       done_total = 0;
-  int                       jobs_total = 0;
-  int                       snp_flits = 0;
-  int                       err_seen = 0;
-  int                       err_expected = 0;
-  logic      [NODEID_W-1:0] err_src               [$];
-  int                       txsnp_ready_pct = 100;
-  int                       noise_pct = 0;
-  int                       delay_max = 20;
-  bit                       auto_respond = 1'b1;
-  snp_flit_t                snp_log               [$];
-  int                       snp_cycle             [$];
-  int                       accept_cycle          [int];
+  int         cycle = 0;
+  int         errors = 0;
+  job_t       job_queue             [$];
+  rsp_item_t  rsp_sched             [$];
+  dat_item_t  dat_sched             [$];
+  summary_t   expect_sum            [int];
+  int         expect_count          [int];
+  int         delivered             [int];
+  int         last_delivery         [int];
+  int         done_seen             [int];
+  bit         job_live              [int];
+  int         done_total = 0;
+  int         jobs_total = 0;
+  int         snp_flits = 0;
+  int         err_events = 0;
+  int         err_expected = 0;
+  err_group_t err_groups            [$];
+  int         aligned_three = 0;
+  int         channel_flits         [3];
+  int         txsnp_ready_pct = 100;
+  int         noise_pct = 0;
+  int         stray_pct = 0;
+  int         rsp1_pct = 50;
+  int         delay_max = 20;
+  bit         auto_respond = 1'b1;
+  snp_flit_t  snp_log               [$];
+  int         snp_cycle             [$];
+  int         accept_cycle          [int];
 
   task automatic fail(input string msg);
     errors++;
@@ -246,9 +266,21 @@ module tb_snp;
     return states[$urandom_range(states.size()-1)];
   endfunction
 
+  // Random channel for an RSP flit, skewed by rsp1_pct, sometimes left to
+  // the driver
+  function automatic int pick_channel();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 20) return ANY_CHANNEL;
+    return ($urandom_range(99) < rsp1_pct) ? 1 : 0;
+  endfunction
+
+  // Adds one answer to the model summary and schedules its flits. A data
+  // answer goes as two flits, in either half order, gap cycles apart.
   task automatic schedule(input int target, input int idx, input kind_e kind,
                           input logic [RESP_W-1:0] state, input logic [RESP_W-1:0] fwd_state,
-                          input resp_err_e resp_err, input int delay, input int gap);
+                          input resp_err_e resp_err, input int delay, input int gap,
+                          input int channel = ANY_CHANNEL);
     summary_t s;
     s = expect_sum[idx];
     if (state[1:0] != 2'b00) s.holders[target] = 1'b1;
@@ -276,9 +308,10 @@ module tb_snp;
       r.resp      = state;
       r.fwd_state = fwd_state;
       r.resp_err  = resp_err;
-      rsp_sched.push_back('{cycle + delay, r});
+      rsp_sched.push_back('{cycle + delay, channel, 1'b0, r});
     end else begin
       dat_flit_t d;
+      bit        high_first;
       d = '0;
       d.tgt_id = HOME_ID;
       d.src_id = NODEID_W'(target);
@@ -288,11 +321,12 @@ module tb_snp;
       d.resp = state;
       d.fwd_state = fwd_state;
       d.resp_err = resp_err;
-      d.data_id = DATA_ID_LOW;
+      high_first = $urandom_range(3) == 0;
+      d.data_id = high_first ? DATA_ID_HIGH : DATA_ID_LOW;
       d.data = {8{$urandom()}};
-      dat_sched.push_back('{cycle + delay, d});
-      d.data_id = DATA_ID_HIGH;
-      dat_sched.push_back('{cycle + delay + gap, d});
+      dat_sched.push_back('{cycle + delay, 1'b0, 1'b0, d});
+      d.data_id = high_first ? DATA_ID_LOW : DATA_ID_HIGH;
+      dat_sched.push_back('{cycle + delay + gap, 1'b0, 1'b1, d});
     end
   endtask
 
@@ -319,53 +353,166 @@ module tb_snp;
     schedule(int'(f.tgt_id), int'(f.txn_id), kind, state,
              kind == R_SNP_RESP_FWDED || kind == R_DATA_FWDED
                  ? (f.opcode == SNP_SHARED_FWD ? RESP_SC : RESP_UD_PD) : RESP_I,
-             resp_err, $urandom_range(delay_max, 2), $urandom_range(8, 1));
+             resp_err, $urandom_range(delay_max, 2), $urandom_range(8, 1), pick_channel());
   endtask
 
   // ===========================================================================
-  // RXRSP and RXDAT drivers
+  // Stray flits
   // ===========================================================================
+  task automatic stray_rsp(input int src, input int txn, input int channel = 0,
+                           input int delay = 0);
+    rsp_flit_t r;
+    r        = '0;
+    r.tgt_id = HOME_ID;
+    r.src_id = NODEID_W'(src);
+    r.txn_id = TXNID_W'(txn);
+    r.opcode = ($urandom_range(1) != 0) ? RSP_SNP_RESP : RSP_SNP_RESP_FWDED;
+    r.resp   = RESP_SC;
+    rsp_sched.push_back('{cycle + delay, channel, 1'b1, r});
+  endtask
+
+  task automatic stray_dat(input int src, input int txn, input int delay = 0);
+    dat_flit_t d;
+    d        = '0;
+    d.tgt_id = HOME_ID;
+    d.src_id = NODEID_W'(src);
+    d.txn_id = TXNID_W'(txn);
+    d.opcode = DAT_SNP_RESP_DATA;
+    d.resp   = RESP_SD;
+    dat_sched.push_back('{cycle + delay, 1'b1, 1'b0, d});
+  endtask
+
+  // A TxnID that names no waiting context at this moment: past the entries,
+  // past the index width, or an index with no job
+  function automatic int idle_txn();
+    int pick;
+    int idx;
+    pick = $urandom_range(2);
+    if (pick == 0 && ENTRIES < (1 << IDX_W)) return $urandom_range((1 << IDX_W) - 1, ENTRIES);
+    if (pick == 1) return $urandom_range(4095, 1 << IDX_W);
+    repeat (20) begin
+      idx = $urandom_range(ENTRIES - 1);
+      if (!job_live.exists(idx) || !job_live[idx]) return idx;
+    end
+    return 4095;
+  endfunction
+
+  // ===========================================================================
+  // RXRSP0, RXRSP1 and RXDAT drivers
+  // ===========================================================================
+  function automatic int due_rsp(input int channel, input int skip);
+    foreach (rsp_sched[i]) begin
+      if (i != skip && rsp_sched[i].due <= cycle
+          && (rsp_sched[i].channel == channel || rsp_sched[i].channel == ANY_CHANNEL)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic rsp_flit_t noise_rsp();
+    rsp_flit_t r;
+    r        = '0;
+    r.opcode = RSP_COMP_ACK;
+    r.src_id = NODEID_W'($urandom_range(NUM_RNF - 1));
+    r.txn_id = TXNID_W'($urandom_range(4095));
+    return r;
+  endfunction
+
+  // Counts the stray flits of one channel into this cycle's error group
+  task automatic note_stray(inout err_group_t group, input bit stray,
+                            input logic [NODEID_W-1:0] src_id);
+    if (!stray) return;
+    if (group.count == 0) group.src_id = src_id;
+    group.count++;
+  endtask
+
   initial begin
-    rxrsp.valid = 1'b0;
-    rxrsp.flit  = '0;
-    rxdat.valid = 1'b0;
-    rxdat.flit  = '0;
+    rxrsp0.valid = 1'b0;
+    rxrsp0.flit  = '0;
+    rxrsp1.valid = 1'b0;
+    rxrsp1.flit  = '0;
+    rxdat.valid  = 1'b0;
+    rxdat.flit   = '0;
     forever begin
+      int         pick0;
+      int         pick1;
+      int         pickd;
+      err_group_t group;
+      rsp_item_t  item0;
+      rsp_item_t  item1;
+      dat_item_t  itemd;
       @(posedge clk);
       #1;
-      rxrsp.valid = 1'b0;
-      rxdat.valid = 1'b0;
-      foreach (rsp_sched[i]) begin
-        if (rsp_sched[i].due <= cycle) begin
-          rxrsp.valid = rst_n;
-          rxrsp.flit  = rsp_sched[i].flit;
-          rsp_sched.delete(i);
-          count_delivery(int'(rxrsp.flit.txn_id), 1'b1);
-          break;
-        end
-      end
-      if (!rxrsp.valid && $urandom_range(99) < noise_pct) begin
-        rxrsp.valid       = rst_n;
-        rxrsp.flit        = '0;
-        rxrsp.flit.opcode = RSP_COMP_ACK;
-        rxrsp.flit.src_id = NODEID_W'($urandom_range(NUM_RNF - 1));
-        rxrsp.flit.txn_id = TXNID_W'($urandom_range(4095));
-      end
+      rxrsp0.valid = 1'b0;
+      rxrsp1.valid = 1'b0;
+      rxdat.valid  = 1'b0;
+      group        = '{cycle: cycle, count: 0, src_id: '0};
+      pick0        = due_rsp(0, -1);
+      pick1        = due_rsp(1, pick0);
+      pickd        = -1;
       foreach (dat_sched[i]) begin
         if (dat_sched[i].due <= cycle) begin
-          rxdat.valid = rst_n;
-          rxdat.flit  = dat_sched[i].flit;
-          dat_sched.delete(i);
-          count_delivery(int'(rxdat.flit.txn_id), rxdat.flit.data_id == DATA_ID_HIGH);
+          pickd = i;
           break;
         end
       end
-      if (!rxdat.valid && $urandom_range(99) < noise_pct) begin
+      if (pick0 >= 0) item0 = rsp_sched[pick0];
+      if (pick1 >= 0) item1 = rsp_sched[pick1];
+      if (pickd >= 0) itemd = dat_sched[pickd];
+      if (pick0 > pick1) begin
+        if (pick0 >= 0) rsp_sched.delete(pick0);
+        if (pick1 >= 0) rsp_sched.delete(pick1);
+      end else begin
+        if (pick1 >= 0) rsp_sched.delete(pick1);
+        if (pick0 >= 0) rsp_sched.delete(pick0);
+      end
+      if (pickd >= 0) dat_sched.delete(pickd);
+
+      if (pick0 >= 0 && rst_n) begin
+        rxrsp0.valid = 1'b1;
+        rxrsp0.flit  = item0.flit;
+        note_stray(group, item0.stray, item0.flit.src_id);
+        if (!item0.stray) count_delivery(int'(item0.flit.txn_id), 1'b1);
+        channel_flits[0]++;
+      end else if ($urandom_range(99) < noise_pct) begin
+        rxrsp0.valid = rst_n;
+        rxrsp0.flit  = noise_rsp();
+      end
+      if (pick1 >= 0 && rst_n) begin
+        rxrsp1.valid = 1'b1;
+        rxrsp1.flit  = item1.flit;
+        note_stray(group, item1.stray, item1.flit.src_id);
+        if (!item1.stray) count_delivery(int'(item1.flit.txn_id), 1'b1);
+        channel_flits[1]++;
+      end else if ($urandom_range(99) < noise_pct) begin
+        rxrsp1.valid = rst_n;
+        rxrsp1.flit  = noise_rsp();
+      end
+      if (pickd >= 0 && rst_n) begin
+        rxdat.valid = 1'b1;
+        rxdat.flit  = itemd.flit;
+        note_stray(group, itemd.stray, itemd.flit.src_id);
+        if (!itemd.stray) count_delivery(int'(itemd.flit.txn_id), itemd.completes);
+        channel_flits[2]++;
+      end else if ($urandom_range(99) < noise_pct) begin
         rxdat.valid = rst_n;
         rxdat.flit = '0;
         rxdat.flit.opcode = ($urandom_range(1) != 0) ? DAT_NON_COPY_BACK_WR_DATA :
             DAT_COPY_BACK_WR_DATA;
         rxdat.flit.txn_id = TXNID_W'($urandom_range(4095));
+      end
+
+      if (rxrsp0.valid && rxrsp1.valid && rxdat.valid
+          && rxrsp0.flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}
+          && rxrsp1.flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}
+          && rxdat.flit.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL, DAT_SNP_RESP_DATA_FWDED}
+          && rxrsp0.flit.txn_id == rxrsp1.flit.txn_id && rxrsp0.flit.txn_id == rxdat.flit.txn_id) begin
+        aligned_three++;
+      end
+      if (group.count != 0) begin
+        err_groups.push_back(group);
+        err_expected += group.count;
       end
     end
   end
@@ -438,20 +585,40 @@ module tb_snp;
                e.resp_err
                ));
         end
-        job_live[idx] = 1'b0;
+        job_live[idx]  = 1'b0;
+        done_seen[idx] = cycle;
       end
     end
+
+    // Every event of a cycle in one report, none later than ERR_LAG
     if (rst_n && err.valid) begin
-      err_seen++;
+      err_events += int'(err.count);
       if (err.err_type !== ERR_UNKNOWN_DBID) fail($sformatf("logged %s", err.err_type.name()));
-      if (err_src.size() == 0) begin
-        fail($sformatf("unexpected error from node %0d", err.src_id));
-      end else if (err.src_id !== err_src[0]) begin
-        fail($sformatf("error from node %0d, expected %0d", err.src_id, err_src[0]));
-        void'(err_src.pop_front());
+      if (err.type_mask !== UNKNOWN_BIT) fail($sformatf("type mask %h", err.type_mask));
+      if (err_groups.size() == 0) begin
+        fail($sformatf("unexpected %0d errors from node %0d", err.count, err.src_id));
       end else begin
-        void'(err_src.pop_front());
+        err_group_t g;
+        g = err_groups.pop_front();
+        if (int'(err.count) != g.count || err.src_id !== g.src_id) begin
+          fail($sformatf(
+               "%0d errors from node %0d, expected %0d from node %0d (driven in cycle %0d)",
+               err.count,
+               err.src_id,
+               g.count,
+               g.src_id,
+               g.cycle
+               ));
+        end
       end
+    end else if (rst_n && (err.count !== '0 || err.type_mask !== '0)) begin
+      fail($sformatf("error count %0d and mask %h without valid", err.count, err.type_mask));
+    end
+    if (rst_n && err_groups.size() != 0 && cycle - err_groups[0].cycle > ERR_LAG) begin
+      fail($sformatf(
+           "%0d errors driven in cycle %0d not reported", err_groups[0].count, err_groups[0].cycle
+           ));
+      void'(err_groups.pop_front());
     end
   end
 
@@ -465,7 +632,7 @@ module tb_snp;
     repeat (10) @(posedge clk);
     if (done_total != jobs_total)
       fail($sformatf("%0d jobs, %0d summaries", jobs_total, done_total));
-    if (err_src.size() != 0) fail($sformatf("%0d expected errors missing", err_src.size()));
+    if (err_groups.size() != 0) fail($sformatf("%0d error reports missing", err_groups.size()));
   endtask
 
   function automatic job_t make_job(input int idx, input snp_opcode_e op,
@@ -531,7 +698,7 @@ module tb_snp;
     targets = NUM_RNF'(4'b1110);
     start_job(make_job(5, SNP_UNIQUE, targets));
     repeat (6) @(posedge clk);
-    schedule(3, 5, R_SNP_RESP, RESP_I, RESP_I, RESP_ERR_OK, 1, 0);
+    schedule(3, 5, R_SNP_RESP, RESP_I, RESP_I, RESP_ERR_OK, 1, 0, 1);
     schedule(1, 5, R_DATA, RESP_SD, RESP_I, RESP_ERR_OK, 2, 3);
     schedule(2, 5, R_DATA_PTL, RESP_I_PD, RESP_I, RESP_ERR_DERR, 3, 1);
     wait_idle();
@@ -540,68 +707,127 @@ module tb_snp;
     start_job(make_job(6, SNP_CLEAN_SHARED, NUM_RNF'(3)));
     repeat (4) @(posedge clk);
     schedule(0, 6, R_DATA, RESP_UC_PD, RESP_I, RESP_ERR_OK, 2, 2);
-    schedule(1, 6, R_SNP_RESP, RESP_SC, RESP_I, RESP_ERR_NDERR, 4, 0);
+    schedule(1, 6, R_SNP_RESP, RESP_SC, RESP_I, RESP_ERR_NDERR, 4, 0, 1);
     wait_idle();
 
     // Forwarding snoops
     start_job(make_job(7, SNP_SHARED_FWD, NUM_RNF'(1) << 4));
     start_job(make_job(8, SNP_UNIQUE_FWD, NUM_RNF'(1) << 5));
     repeat (6) @(posedge clk);
-    schedule(4, 7, R_SNP_RESP_FWDED, RESP_SD, RESP_SC, RESP_ERR_OK, 1, 0);
+    schedule(4, 7, R_SNP_RESP_FWDED, RESP_SD, RESP_SC, RESP_ERR_OK, 1, 0, 1);
     schedule(5, 8, R_DATA_FWDED, RESP_I_PD, RESP_UD_PD, RESP_ERR_OK, 1, 1);
     wait_idle();
 
-    // Two jobs finishing in the same cycle on different channels
+    // Both RSP channels close one job each in the same cycle
     start_job(make_job(9, SNP_SHARED, NUM_RNF'(1)));
     start_job(make_job(10, SNP_SHARED, NUM_RNF'(2)));
     repeat (6) @(posedge clk);
-    schedule(0, 9, R_SNP_RESP, RESP_SC, RESP_I, RESP_ERR_OK, 3, 0);
-    schedule(1, 10, R_DATA, RESP_SD, RESP_I, RESP_ERR_OK, 2, 1);
+    schedule(0, 9, R_SNP_RESP, RESP_SC, RESP_I, RESP_ERR_OK, 3, 0, 0);
+    schedule(1, 10, R_SNP_RESP, RESP_SD, RESP_I, RESP_ERR_OK, 3, 0, 1);
     wait_idle();
     auto_respond = 1'b1;
   endtask
 
-  task automatic stray_rsp(input int src, input int txn);
-    rsp_flit_t r;
-    r        = '0;
-    r.src_id = NODEID_W'(src);
-    r.txn_id = TXNID_W'(txn);
-    r.opcode = RSP_SNP_RESP;
-    rsp_sched.push_back('{cycle, r});
-    err_src.push_back(NODEID_W'(src));
+  // One context gets a SnpResp on each RSP channel and the second flit of a
+  // SnpRespData in the same cycle, the last three of its responses
+  task automatic aligned_three_updates(input int idx, input snp_opcode_e op,
+                                       input logic [RESP_W-1:0] data_state,
+                                       input logic [RESP_W-1:0] rsp_state);
+    int aligned_before;
+    int done_before;
+    aligned_before = aligned_three;
+    done_before    = done_total;
+    start_job(make_job(idx, op, NUM_RNF'(4'b1110)));
+    repeat (6) @(posedge clk);
+    schedule(1, idx, R_DATA, data_state, RESP_I, RESP_ERR_OK, 2, 3);
+    schedule(2, idx, R_SNP_RESP, rsp_state, RESP_I, RESP_ERR_OK, 5, 0, 0);
+    schedule(3, idx, R_SNP_RESP, rsp_state, RESP_I, RESP_ERR_OK, 5, 0, 1);
+    wait_idle();
+    if (aligned_three != aligned_before + 1) fail("the three updates were not driven together");
+    if (done_total != done_before + 1)
+      fail($sformatf("index %0d reported %0d times", idx, done_total - done_before));
   endtask
 
-  task automatic stray_dat(input int src, input int txn);
-    dat_flit_t d;
-    d        = '0;
-    d.src_id = NODEID_W'(src);
-    d.txn_id = TXNID_W'(txn);
-    d.opcode = DAT_SNP_RESP_DATA;
-    dat_sched.push_back('{cycle, d});
-    err_src.push_back(NODEID_W'(src));
+  task automatic test_aligned();
+    int done_before;
+    auto_respond = 1'b0;
+
+    // Back-invalidation of a line held by RN-F 1 in SD and RN-Fs 2 and 3 in SC
+    aligned_three_updates(17, SNP_CLEAN_INVALID, RESP_I_PD, RESP_I);
+
+    // The same alignment where every holder keeps the line
+    aligned_three_updates(18, SNP_SHARED, RESP_SD, RESP_SC);
+    aligned_three_updates(2, SNP_CLEAN_SHARED, RESP_SC_PD, RESP_SC);
+
+    // Three contexts closed on three channels in one cycle
+    done_before = done_total;
+    start_job(make_job(11, SNP_SHARED, NUM_RNF'(1) << 1));
+    start_job(make_job(12, SNP_CLEAN_INVALID, NUM_RNF'(1) << 2));
+    start_job(make_job(13, SNP_UNIQUE, NUM_RNF'(1) << 3));
+    repeat (8) @(posedge clk);
+    schedule(1, 11, R_SNP_RESP, RESP_SC, RESP_I, RESP_ERR_OK, 4, 0, 0);
+    schedule(2, 12, R_SNP_RESP, RESP_I, RESP_I, RESP_ERR_DERR, 4, 0, 1);
+    schedule(3, 13, R_DATA, RESP_I_PD, RESP_I, RESP_ERR_OK, 2, 2);
+    wait_idle();
+    if (done_total != done_before + 3) fail("three contexts in one cycle did not all finish");
+
+    // A second response beyond the count in the same cycle is the one
+    // logged, in channel order RXRSP0, RXRSP1, RXDAT
+    start_job(make_job(14, SNP_SHARED, NUM_RNF'(1) << 4));
+    repeat (6) @(posedge clk);
+    schedule(4, 14, R_SNP_RESP, RESP_SC, RESP_I, RESP_ERR_OK, 3, 0, 0);
+    stray_rsp(5, 14, 1, 3);
+    wait_idle();
+
+    start_job(make_job(15, SNP_SHARED, NUM_RNF'(1) << 4));
+    repeat (6) @(posedge clk);
+    schedule(4, 15, R_SNP_RESP, RESP_SD, RESP_I, RESP_ERR_OK, 3, 0, 1);
+    stray_dat(6, 15, 3);
+    wait_idle();
+    auto_respond = 1'b1;
   endtask
 
   task automatic test_unknown();
+    int events_before;
+    events_before = err_events;
+    auto_respond  = 1'b0;
+
     // Idle index, index past the entries, TxnID past the index width
-    stray_rsp(3, 11);
+    stray_rsp(3, 11, 0);
     repeat (3) @(posedge clk);
-    stray_rsp(4, ENTRIES);
+    stray_rsp(4, ENTRIES, 1);
     repeat (3) @(posedge clk);
-    stray_rsp(5, 1 << IDX_W);
+    stray_rsp(5, 1 << IDX_W, 0);
     repeat (3) @(posedge clk);
     stray_dat(6, 12);
     repeat (3) @(posedge clk);
     wait_idle();
 
-    // Both channels miss in one cycle
-    stray_rsp(8, 14);
-    stray_dat(7, 13);
+    // Three in one cycle, and two beside a response that is taken
+    stray_rsp(8, 14, 0);
+    stray_rsp(9, ENTRIES, 1);
+    stray_dat(7, 1 << IDX_W);
+    wait_idle();
+    start_job(make_job(16, SNP_SHARED, NUM_RNF'(2)));
+    repeat (6) @(posedge clk);
+    schedule(1, 16, R_SNP_RESP, RESP_SC, RESP_I, RESP_ERR_OK, 2, 0, 0);
+    stray_rsp(2, 4095, 1, 2);
+    stray_dat(3, 13, 2);
     wait_idle();
 
-    // A response beyond the job's count, after its summary
+    // Three in each of several cycles in a row
+    for (int i = 0; i < 4; i++) begin
+      stray_rsp(i, idle_txn(), 0, i);
+      stray_rsp(i + 1, idle_txn(), 1, i);
+      stray_dat(i + 2, idle_txn(), i);
+    end
+    wait_idle();
+
+    // A response after the summary of its job
+    auto_respond = 1'b1;
     start_job(make_job(15, SNP_SHARED, NUM_RNF'(2)));
     wait_idle();
-    stray_rsp(1, 15);
+    stray_rsp(1, 15, 1);
     wait_idle();
 
     // CompAck and write data are not snoop responses
@@ -609,7 +835,8 @@ module tb_snp;
     repeat (50) @(posedge clk);
     noise_pct = 0;
     wait_idle();
-    if (err_seen != 7) fail($sformatf("%0d errors logged, expected 7", err_seen));
+    if (err_events - events_before != 22)
+      fail($sformatf("%0d errors counted, expected 22", err_events - events_before));
   endtask
 
   // ===========================================================================
@@ -618,6 +845,7 @@ module tb_snp;
   task automatic test_random(input int jobs);
     int free_idx[$];
     int started = 0;
+    int skews[$];
     snp_opcode_e ops[$];
 
     ops = '{
@@ -631,15 +859,19 @@ module tb_snp;
         SNP_SHARED_FWD,
         SNP_UNIQUE_FWD
     };
+    skews = '{0, 10, 50, 90, 100};
     for (int i = 0; i < ENTRIES; i++) free_idx.push_back(i);
     free_idx.shuffle();
     txsnp_ready_pct = 70;
     noise_pct       = 30;
-    delay_max       = 40;
+    stray_pct       = 2;
+    rsp1_pct        = skews[$urandom_range(skews.size()-1)];
 
     while (started < jobs) begin
       @(posedge clk);
       #2;
+      // Short delays in alternate stretches, so answers pile up in one cycle
+      delay_max = ((started / 200) % 2 == 0) ? 40 : 4;
       // Indices return to the pool once their summary has been seen
       foreach (job_live[idx]) begin
         if (!job_live[idx] && !(idx inside {free_idx})) free_idx.push_back(idx);
@@ -652,7 +884,7 @@ module tb_snp;
         op = ops[$urandom_range(ops.size()-1)];
         targets = '0;
         pick = $urandom_range(99);
-        if (op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD} || pick < 50) begin
+        if (op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD} || pick < 40) begin
           targets[$urandom_range(NUM_RNF-1)] = 1'b1;
         end else if (pick < 90) begin
           repeat ($urandom_range(6, 2)) targets[$urandom_range(NUM_RNF-1)] = 1'b1;
@@ -663,10 +895,31 @@ module tb_snp;
         start_job(j);
         started++;
       end
+
+      // Strays name TxnIDs that no job can take, whenever they are driven
+      if ($urandom_range(99) < stray_pct) begin
+        int txn;
+        txn = $urandom_range(1) ? $urandom_range(4095, 1 << IDX_W) : (ENTRIES < (1 << IDX_W)) ?
+            $urandom_range((1 << IDX_W) - 1, ENTRIES) : 4095;
+        case ($urandom_range(
+            2
+        ))
+          0: stray_rsp($urandom_range(NUM_RNF - 1), txn, pick_channel(), $urandom_range(4));
+          1: stray_rsp($urandom_range(NUM_RNF - 1), txn, pick_channel(), $urandom_range(4));
+          default: stray_dat($urandom_range(NUM_RNF - 1), txn, $urandom_range(4));
+        endcase
+      end
     end
     noise_pct = 0;
+    stray_pct = 0;
     wait_idle(20000);
-    $display("random: %0d jobs, %0d SNP flits, %0d summaries", jobs_total, snp_flits, done_total);
+    if (err_events != err_expected)
+      fail($sformatf("%0d errors counted, %0d driven", err_events, err_expected));
+    $display("random: %0d jobs, %0d SNP flits, %0d summaries, RSP0/RSP1/DAT flits %0d/%0d/%0d",
+             jobs_total, snp_flits, done_total, channel_flits[0], channel_flits[1],
+             channel_flits[2]);
+    $display("random: RXRSP1 share %0d%%, %0d cycles with three updates to one context, %0d errors",
+             rsp1_pct, aligned_three, err_events);
   endtask
 
   // ===========================================================================
@@ -682,11 +935,14 @@ module tb_snp;
     rsp_sched.delete();
     dat_sched.delete();
     expect_snp.delete();
-    err_src.delete();
+    err_groups.delete();
     job_live.delete();
-    done_total = 0;
-    jobs_total = 0;
-    noise_pct  = 0;
+    done_total   = 0;
+    jobs_total   = 0;
+    noise_pct    = 0;
+    stray_pct    = 0;
+    err_events   = 0;
+    err_expected = 0;
     snp_cycle.delete();
     repeat (3) @(posedge clk);
     #1;
@@ -708,6 +964,8 @@ module tb_snp;
       fail("job in the first cycle after reset did not snoop at once");
     end
     test_multicast();
+    test_aligned();
+    test_random(500);
   endtask
 
   // ===========================================================================
@@ -724,8 +982,11 @@ module tb_snp;
       "directed": begin
         test_multicast();
         test_ordering();
+        test_aligned();
         test_unknown();
       end
+      "aligned": test_aligned();
+      "unknown": test_unknown();
       "random": test_random(3000);
       "reset": begin
         fork
