@@ -1,8 +1,9 @@
 # =============================================================================
-# snp.sby : snoop engine summaries, counts and completion
+# snp.sby : snoop engine summaries, counts, completion and error counts
 # =============================================================================
-# Two RN-Fs and four response contexts (IDX_W 2). Bounded: neither
-# k-induction nor PDR closed on the context and queue state.
+# Three RN-Fs, so that one job can take three answers in one cycle (both RSP
+# channels and RXDAT), and two response contexts (IDX_W 1). Bounded at 14
+# cycles: neither k-induction nor PDR closed on the context and queue state.
 
 [tasks]
 bmc
@@ -10,15 +11,16 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 11
+bmc: depth 14
 cover: mode cover
 cover: depth 10
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang --top bh_fv_snp -G NUM_RNF=2 -G IDX_W=2 bh_pkg.sv bh_snp_if.sv bh_snp_chan_if.sv bh_rsp_chan_if.sv bh_dat_chan_if.sv bh_err_if.sv bh_snp_engine.sv bh_fv_snp.sv
+read_slang --top bh_fv_snp -G NUM_RNF=3 -G IDX_W=1 bh_pkg.sv bh_snp_if.sv bh_snp_chan_if.sv bh_rsp_chan_if.sv bh_dat_chan_if.sv bh_err_if.sv bh_snp_engine.sv bh_fv_snp.sv
 prep -top bh_fv_snp
 flatten
 memory_map

@@ -15,8 +15,9 @@ module bh_snp_engine_eqy
     localparam int ERR_TYPE_W = $bits(err_type_e),
     localparam int JOB_W      = 3 + IDX_W + OPCODE_W + NUM_RNF + LINE_ADDR_W + NODEID_W + TXNID_W,
     localparam int DONE_W     = 6 + IDX_W + NUM_RNF + RNF_W + RESP_W + RESP_ERR_W,
-    localparam int IN_W       = JOB_W + QOS_W + NODEID_W + 5 + RSP_FLIT_W + DAT_FLIT_W,
-    localparam int OUT_W      = DONE_W + 3 + SNP_FLIT_W + ERR_TYPE_W + ADDR_W + NODEID_W
+    localparam int IN_W       = JOB_W + QOS_W + NODEID_W + 7 + 2 * RSP_FLIT_W + DAT_FLIT_W,
+    localparam int OUT_W      = DONE_W + 3 + SNP_FLIT_W + ERR_EVENTS_W + ERR_TYPES + ERR_TYPE_W
+                                + ADDR_W + NODEID_W
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -31,11 +32,8 @@ module bh_snp_engine_eqy
       .IDX_W  (IDX_W)
   ) snp ();
   bh_snp_chan_if txsnp ();
-  bh_rsp_chan_if rxrsp ();
+  bh_rsp_chan_if rxrsp0 ();
   bh_rsp_chan_if rxrsp1 ();
-  assign rxrsp1.valid = 1'b0;
-  assign rxrsp1.ready = 1'b1;
-  assign rxrsp1.flit  = '0;
   bh_dat_chan_if rxdat ();
   bh_err_if err ();
 
@@ -52,9 +50,12 @@ module bh_snp_engine_eqy
     snp.job_qos,
     node_id,
     txsnp.ready,
-    rxrsp.valid,
-    rxrsp.ready,
-    rxrsp.flit,
+    rxrsp0.valid,
+    rxrsp0.ready,
+    rxrsp0.flit,
+    rxrsp1.valid,
+    rxrsp1.ready,
+    rxrsp1.flit,
     rxdat.valid,
     rxdat.ready,
     rxdat.flit
@@ -76,6 +77,8 @@ module bh_snp_engine_eqy
     txsnp.valid,
     txsnp.flit,
     err.valid,
+    err.count,
+    err.type_mask,
     err.err_type,
     err.addr,
     err.src_id
@@ -91,7 +94,7 @@ module bh_snp_engine_eqy
       .node_id(node_id),
       .snp    (snp.engine),
       .txsnp  (txsnp.src),
-      .rxrsp0 (rxrsp.mon),
+      .rxrsp0 (rxrsp0.mon),
       .rxrsp1 (rxrsp1.mon),
       .rxdat  (rxdat.mon),
       .err    (err.src)
