@@ -1528,6 +1528,24 @@ released. A bad request of types 1 to 3 gets exactly one RSP Comp with NDERR,
 Resp I, TxnID T and DBID 0, whatever its opcode. A write answered this way gets
 no DBIDResp and its requester sends no data.
 
+The slice takes one flit on each of RXRSP0, RXRSP1 and RXDAT in every cycle.
+A SnpResp or SnpRespFwded on either RSP channel answers one snoop of the entry
+named by its TxnID, and so do the two flits of a SnpRespData, SnpRespDataPtl
+or SnpRespDataFwded together, counted when the second arrives. Answers to one
+entry that arrive in the same cycle on all three channels are all taken, and
+the entry's snoops are complete (section 5.11) once every snoop it sent has
+been answered, in any order and on any channel. A flit is taken only while
+its entry still waits for an answer beyond those taken ahead of it in the
+same cycle, in the order RXRSP0, RXRSP1, RXDAT. A first data flit holds the
+answer it belongs to until its second flit arrives.
+
+A snoop response or snoop data flit that is not taken is an ERR_UNKNOWN_DBID
+event. Its TxnID is above TRACKERS+BI_ENTRIES-1, or names an entry that has
+no snoop waiting for an answer. Each such flit is one event, so both flits of
+an unknown SnpRespData are logged. Up to three events can arrive in one
+cycle, and each is counted in ERR_COUNT (section 12.3). The SOURCE captured
+for them is the SrcID of the first in the order RXRSP0, RXRSP1, RXDAT.
+
 The data errors behave as follows.
 
 .. list-table::
