@@ -169,7 +169,8 @@ module bh_snp_engine
   assign txsnp.flit = snp_flit;
   assign snp_fire = txsnp.valid && txsnp.ready;
 
-  assign job_pop = !job_empty && snp_fire && head_remaining == '0;
+  // A queued head is always offered, so only TXSNP ready moves it
+  assign job_pop = !job_empty && txsnp.ready && head_remaining == '0;
   assign job_push = job_accept && any_in[0] && !(job_empty && snp_fire && !many_in[0]);
   assign push_targets = (job_empty && snp_fire) ? remaining_in : snp.job_targets;
 
@@ -185,9 +186,13 @@ module bh_snp_engine
     end
   end
 
+  // The free slot at the tail is written in every cycle and kept only when
+  // the job is pushed, so the tracker decision reaches no write enable.
   always_ff @(posedge clk) begin
-    if (!job_empty && snp_fire && head_remaining != '0) job_q[job_head_q].targets <= head_remaining;
-    if (job_push) begin
+    if (!job_empty && txsnp.ready && head_remaining != '0) begin
+      job_q[job_head_q].targets <= head_remaining;
+    end
+    if (job_count_q != (JOB_PTR_W + 1)'(JOB_DEPTH)) begin
       job_q[job_tail_q]         <= job_in;
       job_q[job_tail_q].targets <= push_targets;
     end
