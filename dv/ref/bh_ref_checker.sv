@@ -43,13 +43,10 @@ module bh_ref_checker
     input logic [RSP_FLIT_W-1:0] rxrsp0_flit,
     input logic                  rxrsp0_lcrdv,
 
-    // Second response channel, not yet followed by the reference
-    // verilator lint_off UNUSEDSIGNAL
     input logic                  rxrsp1_flitpend,
     input logic                  rxrsp1_flitv,
     input logic [RSP_FLIT_W-1:0] rxrsp1_flit,
     input logic                  rxrsp1_lcrdv,
-    // verilator lint_on UNUSEDSIGNAL
 
     input logic                  rxdat_flitpend,
     input logic                  rxdat_flitv,
@@ -115,10 +112,14 @@ module bh_ref_checker
   // Model and settings
   // ===========================================================================
   localparam int NUM_CHAN = 5;
+  localparam int NUM_RX   = 6;
+  localparam int RX_RSP1  = 5;
   localparam longint CLEAR_CYCLES = longint'(SF_SETS) / longint'(SF_BANKS);
   localparam longint FIRST_CREDIT = 16;
-  // Credits still in the slice's output pipeline when the partner drops LINKACTIVEREQ
-  localparam int CREDIT_STOP = 2;
+  // Cycles after the partner's first DEACTIVATE cycle in which an LCRDV is
+  // still legal. The slice samples the request low in that cycle and its
+  // LCRDV comes from a flop, so only that cycle's credit may follow.
+  localparam int CREDIT_STOP = 0;
 
   bh_ref_home home = new(NUM_RNF, TRACKERS, BI_ENTRIES);
   bit         drained;
@@ -156,12 +157,14 @@ module bh_ref_checker
   // ===========================================================================
   // Channel order: TXRSP, TXDAT, TXSNP, memory TXREQ, memory TXDAT
   string  tx_name         [NUM_CHAN] = '{"TXRSP", "TXDAT", "TXSNP", "MEM_TXREQ", "MEM_TXDAT"};
-  // Channel order: RXREQ, RXRSP, RXDAT, memory RXRSP, memory RXDAT
-  string  rx_name         [NUM_CHAN] = '{"RXREQ", "RXRSP", "RXDAT", "MEM_RXRSP", "MEM_RXDAT"};
+  // Channel order: RXREQ, RXRSP0, RXDAT, memory RXRSP, memory RXDAT, RXRSP1
+  string  rx_name         [NUM_RX] = '{"RXREQ", "RXRSP0", "RXDAT", "MEM_RXRSP", "MEM_RXDAT",
+                                       "RXRSP1"};
 
   int     tx_credits      [NUM_CHAN];
   logic   tx_pend_prev    [NUM_CHAN];
-  int     rx_credits      [NUM_CHAN];
+  int     rx_credits      [NUM_RX];
+  bit     rsp1_en = 1;
   logic   tx_req_prev     [       2];
   logic   tx_ack_prev     [       2];
   logic   rx_ack_prev     [       2];
@@ -193,11 +196,11 @@ module bh_ref_checker
       logic      tx_c     [NUM_CHAN];
       logic      tx_lcrd  [NUM_CHAN];
       int        tx_port  [NUM_CHAN];
-      logic      rx_v     [NUM_CHAN];
-      logic      rx_c     [NUM_CHAN];
-      logic      rx_lcrd  [NUM_CHAN];
-      int        rx_port  [NUM_CHAN];
-      logic      rx_ok    [NUM_CHAN];
+      logic      rx_v     [NUM_RX];
+      logic      rx_c     [NUM_RX];
+      logic      rx_lcrd  [NUM_RX];
+      int        rx_port  [NUM_RX];
+      logic      rx_ok    [NUM_RX];
       logic      tx_req   [       2];
       logic      tx_ack   [       2];
       logic      rx_req   [       2];
@@ -209,6 +212,7 @@ module bh_ref_checker
       dat_flit_t tx_mdat;
       req_flit_t rx_req_f;
       rsp_flit_t rx_rsp;
+      rsp_flit_t rx_rsp1;
       dat_flit_t rx_dat;
       rsp_flit_t rx_mrsp;
       dat_flit_t rx_mdat;
@@ -240,10 +244,13 @@ module bh_ref_checker
           tx_mdat.opcode == DAT_LCRD_RETURN
       };
       tx_port = '{0, 0, 0, 1, 1};
-      rx_v = '{rxreq_flitv, rxrsp0_flitv, rxdat_flitv, mem_rxrsp_flitv, mem_rxdat_flitv};
-      rx_c = '{rxreq_lcrdv, rxrsp0_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv};
+      rx_v = '{rxreq_flitv, rxrsp0_flitv, rxdat_flitv, mem_rxrsp_flitv, mem_rxdat_flitv,
+               rxrsp1_flitv};
+      rx_c = '{rxreq_lcrdv, rxrsp0_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv,
+               rxrsp1_lcrdv};
       rx_req_f = rxreq_flit;
       rx_rsp = rxrsp0_flit;
+      rx_rsp1 = rxrsp1_flit;
       rx_dat = rxdat_flit;
       rx_mrsp = mem_rxrsp_flit;
       rx_mdat = mem_rxdat_flit;
@@ -252,9 +259,10 @@ module bh_ref_checker
           rx_rsp.opcode == RSP_LCRD_RETURN,
           rx_dat.opcode == DAT_LCRD_RETURN,
           rx_mrsp.opcode == RSP_LCRD_RETURN,
-          rx_mdat.opcode == DAT_LCRD_RETURN
+          rx_mdat.opcode == DAT_LCRD_RETURN,
+          rx_rsp1.opcode == RSP_LCRD_RETURN
       };
-      rx_port = '{0, 0, 0, 1, 1};
+      rx_port = '{0, 0, 0, 1, 1, 0};
       tx_req = '{tx_linkactivereq, mem_tx_linkactivereq};
       tx_ack = '{tx_linkactiveack, mem_tx_linkactiveack};
       rx_req = '{rx_linkactivereq, mem_rx_linkactivereq};
@@ -266,7 +274,8 @@ module bh_ref_checker
       if (!rst_n) begin
         // Outputs are registered, so the first cycle of reset may still show the last values
         if (in_reset) begin
-          if ({rxreq_lcrdv, rxrsp0_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv, mem_rxdat_lcrdv} != 0)
+          if ({rxreq_lcrdv, rxrsp0_lcrdv, rxrsp1_lcrdv, rxdat_lcrdv, mem_rxrsp_lcrdv,
+               mem_rxdat_lcrdv} != 0)
             link_error(G_RESET, "reset", "LCRDV during reset", "low", "high");
           if ({rx_linkactiveack, mem_rx_linkactiveack, tx_linkactivereq, mem_tx_linkactivereq} != 0)
             link_error(G_RESET, "reset", "LINKACTIVE output during reset", "low", "high");
@@ -290,9 +299,10 @@ module bh_ref_checker
         req_credit_seen = 0;
         for (int c = 0; c < NUM_CHAN; c++) begin
           tx_credits[c]   = 0;
-          rx_credits[c]   = 0;
           tx_pend_prev[c] = 0;
         end
+        for (int c = 0; c < NUM_RX; c++) rx_credits[c] = 0;
+        rsp1_en = 1;
         for (int p = 0; p < 2; p++) begin
           tx_req_prev[p] = 0;
           tx_ack_prev[p] = 0;
@@ -345,7 +355,7 @@ module bh_ref_checker
         // -----------------------------------------------------------------------
         // RX channels: credits granted by the slice
         // -----------------------------------------------------------------------
-        for (int c = 0; c < NUM_CHAN; c++) begin
+        for (int c = 0; c < NUM_RX; c++) begin
           rx_ok[c] = 0;
           if (rx_v[c]) begin
             if (rx_credits[c] == 0) begin
@@ -357,6 +367,9 @@ module bh_ref_checker
             end
           end
           if (rx_c[c]) begin
+            if (c == RX_RSP1 && !rsp1_en)
+              link_error(G_LINK, rx_name[c], "credit while CTRL.RXRSP1_EN is 0", "no credit",
+                         "LCRDV");
             if (!rx_ack[rx_port[c]])
               link_error(G_LINK, rx_name[c], "credit while LINKACTIVEACK is low", "no credit",
                          "LCRDV");
@@ -372,7 +385,7 @@ module bh_ref_checker
 
         for (int p = 0; p < 2; p++) begin
           if (rx_ack_prev[p] && !rx_ack[p]) begin
-            for (int c = 0; c < NUM_CHAN; c++) begin
+            for (int c = 0; c < NUM_RX; c++) begin
               if (rx_port[c] == p && rx_credits[c] != 0)
                 link_error(G_LINK, rx_name[c], "LINKACTIVEACK dropped with credits outstanding",
                            "0", $sformatf("%0d", rx_credits[c]));
@@ -429,6 +442,10 @@ module bh_ref_checker
           m      = event_of(CH_CTRL);
           m.ctrl = pwdata;
           events.push_back(m);
+          if (pwdata[CTRL_RXRSP1_EN] != rsp1_en && (rx_linkactivereq || rx_linkactiveack))
+            link_error(G_LINK, "CTRL", "RXRSP1_EN changed while the requester RX link is not in STOP",
+                       "STOP", $sformatf("req=%0d ack=%0d", rx_linkactivereq, rx_linkactiveack));
+          rsp1_en = pwdata[CTRL_RXRSP1_EN];
         end
         if (rx_ok[3]) begin
           m     = event_of(CH_MEM_RXRSP);
@@ -443,6 +460,11 @@ module bh_ref_checker
         if (rx_ok[1]) begin
           m     = event_of(CH_RXRSP);
           m.rsp = rx_rsp;
+          events.push_back(m);
+        end
+        if (rx_ok[RX_RSP1]) begin
+          m     = event_of(CH_RXRSP);
+          m.rsp = rx_rsp1;
           events.push_back(m);
         end
         if (rx_ok[2]) begin

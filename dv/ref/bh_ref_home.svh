@@ -72,8 +72,8 @@ class bh_ref_home;
       retry_worst[q] = 0;
       retry_count[q] = 0;
     end
-    ctrl       = 32'h3;
-    ctrl_prev  = 32'h3;
+    ctrl       = 32'h7;
+    ctrl_prev  = 32'h7;
     ctrl_cycle = -1;
   endfunction
 
@@ -281,8 +281,8 @@ class bh_ref_home;
       lines[a].queue.delete();
       lines[a].active = null;
     end
-    ctrl       = 32'h3;
-    ctrl_prev  = 32'h3;
+    ctrl       = 32'h7;
+    ctrl_prev  = 32'h7;
     ctrl_cycle = now;
   endfunction
 

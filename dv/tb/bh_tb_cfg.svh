@@ -48,6 +48,15 @@ class bh_tb_cfg;
   bit          saturation      = 0;
 
   // ---------------------------------------------------------------------------
+  // Response channels and partner rates
+  // ---------------------------------------------------------------------------
+  bit          rxrsp1_on       = 1;
+  int          rsp_skew        = -1;
+  int          dmt_rate        = 2;
+  longint      stall_limit     = 20000;
+  int          bi_wait_bound   = 336;
+
+  // ---------------------------------------------------------------------------
   // Random knobs, drawn once per seed
   // ---------------------------------------------------------------------------
   rand int unsigned issue_pct;
@@ -125,6 +134,11 @@ class bh_tb_cfg;
     if ($value$plusargs("ALL_OPS=%d", value)) all_ops = value != 0;
     if ($value$plusargs("EXTRA_OPS_PCT=%d", value)) extra_ops_pct = value;
     if ($value$plusargs("ATOMICS_PCT=%d", value)) atomics_pct = value;
+    if ($value$plusargs("RXRSP1=%d", value)) rxrsp1_on = value != 0;
+    if ($value$plusargs("RSP_SKEW=%d", value)) rsp_skew = value;
+    if ($value$plusargs("DMT_RATE=%d", value)) dmt_rate = value;
+    if ($value$plusargs("STALL_LIMIT=%d", value)) stall_limit = value;
+    if ($value$plusargs("BI_WAIT_BOUND=%d", value)) bi_wait_bound = value;
 
     if ($value$plusargs("ISSUE_PCT=%d", value)) issue_pct = value;
     if ($value$plusargs("CONTENDED_PCT=%d", value)) contended_pct = value;
@@ -153,6 +167,16 @@ class bh_tb_cfg;
     if (num_agents > num_rnf) num_agents = num_rnf;
   endfunction
 
+  // CTRL with the enables of this run and both TX links up
+  function logic [31:0] ctrl_value();
+    logic [31:0] ctrl;
+    ctrl                 = '0;
+    ctrl[CTRL_DMT_EN]    = dmt_en;
+    ctrl[CTRL_DCT_EN]    = dct_en;
+    ctrl[CTRL_RXRSP1_EN] = rxrsp1_on;
+    return ctrl;
+  endfunction
+
   // Buffer depth of one testbench RX channel
   function int pick_depth();
     int roll;
@@ -173,6 +197,8 @@ class bh_tb_cfg;
     tb_info($sformatf("cfg mem latency %0d..%0d hold=%0d%% split=%0d%% derr=%0d%% nderr=%0d%% dmt=%0d dct=%0d",
                       mem_lat_min, mem_lat_max, mem_credit_hold_pct, mem_comp_split_pct,
                       mem_derr_pct, mem_nderr_pct, dmt_en, dct_en));
+    tb_info($sformatf("cfg rxrsp1=%0d skew=%0d dmt rate=%0d flits per cycle", rxrsp1_on, rsp_skew,
+                      dmt_rate));
   endfunction
 
 endclass

@@ -19,6 +19,8 @@ class bh_tb_chan_tx #(
   longint       returned;
   int           starve_limit;
   int           starved;
+  bit           enabled = 1;
+  int unsigned  first_deact_credits;
 
   function new(string name, virtual bh_tb_chan_if #(W) vif);
     this.name = name;
@@ -43,9 +45,13 @@ class bh_tb_chan_tx #(
     return (queue.size() == 0) && !staged;
   endfunction
 
-  function void sample(bit run);
+  // first_deact: the partner's first DEACTIVATE cycle, whose credit is
+  // still legal and goes back with the others
+  function void sample(bit run, bit first_deact = 0);
     if (vif.lcrdv === 1'b1) begin
-      if (!run) tb_error($sformatf("%s: L-credit given outside RUN", name));
+      if (!enabled) tb_error($sformatf("%s: L-credit on a channel that is turned off", name));
+      else if (!run) tb_error($sformatf("%s: L-credit given outside RUN", name));
+      if (first_deact) first_deact_credits++;
       credits++;
       if (credits > MAX_LCRD) tb_error($sformatf("%s: %0d L-credits held", name, credits));
     end else if (vif.lcrdv !== 1'b0) begin

@@ -26,6 +26,10 @@ class bh_tb_env;
   bit                   in_reset = 1;
   longint unsigned      reset_cycles;
 
+  // Progress: completions seen so far and the cycle of the last one
+  int unsigned          done_total;
+  longint unsigned      last_progress;
+
   function new(bh_tb_cfg cfg, virtual bh_tb_link_if req_link_vif,
                virtual bh_tb_link_if mem_link_vif,
                virtual bh_tb_chan_if #(REQ_FLIT_W) rxreq_vif,
@@ -169,6 +173,7 @@ class bh_tb_env;
     snf.sample();
     link.route();
     mesh.step();
+    foreach (requesters[k]) requesters[k].take_dat();
     snf.process();
     release_scheduled();
     foreach (requesters[k]) requesters[k].tick();
@@ -178,6 +183,39 @@ class bh_tb_env;
     if (cycle % 1024 == 0) begin
       foreach (requesters[k]) requesters[k].check_stuck();
     end
+    check_progress();
+  endfunction
+
+  // Watchdog on completions. A run in which nothing completes for
+  // stall_limit cycles while requests are open ends here, with the RSP
+  // channel counts, because a flit that the slice never takes leaves its
+  // transaction open without any other symptom.
+  function void check_progress();
+    int unsigned done;
+    int unsigned open;
+    int unsigned listed;
+    done = 0;
+    open = 0;
+    foreach (requesters[k]) begin
+      done += requesters[k].completed + requesters[k].pcrd_returns;
+      open += requesters[k].outstanding();
+    end
+    if (done != done_total || open == 0) begin
+      done_total    = done;
+      last_progress = cycle;
+      return;
+    end
+    if (cycle - last_progress < longint'(cfg.stall_limit)) return;
+    listed = 0;
+    foreach (requesters[k]) begin
+      foreach (requesters[k].by_txn[t]) begin
+        if (listed < 8) tb_info($sformatf("  open: %s", requesters[k].by_txn[t].describe()));
+        listed++;
+      end
+    end
+    $fatal(1, "[%0d] watchdog: no transaction completed in %0d cycles with %0d open; RSP flits sent on RXRSP0 %0d, on RXRSP1 %0d (RXRSP1 %s)",
+           cycle, cfg.stall_limit, open, link.rsp_sent[0], link.rsp_sent[1],
+           cfg.rxrsp1_on ? "on" : "off");
   endfunction
 
   function void schedule(longint unsigned at, int node, logic [REQ_OPCODE_W-1:0] opcode,
@@ -221,7 +259,8 @@ class bh_tb_env;
   function bit quiet();
     foreach (requesters[k]) begin
       if (requesters[k].outstanding() > 0 || requesters[k].directed_op.size() > 0 ||
-          requesters[k].held_rsp.size() > 0)
+          requesters[k].held_rsp.size() > 0 || requesters[k].held_dat.size() > 0 ||
+          requesters[k].dat_in.size() > 0)
         return 0;
     end
     return (planned_cycle.size() == 0) && link.idle() && mesh.idle() && snf.idle();
@@ -282,9 +321,11 @@ class bh_tb_env;
     end
     tb_info($sformatf("memory: %0d reads (%0d DMT), %0d writes, %0d errors injected",
                       snf.read_count, snf.dmt_count, snf.write_count, snf.error_count_injected));
-    tb_info($sformatf("links: RXREQ %0d RXRSP %0d RXDAT %0d TXRSP %0d TXDAT %0d TXSNP %0d flits",
-                      link.rxreq.sent, link.rxrsp.sent, link.rxdat.sent, link.txrsp.received,
-                      link.txdat.received, link.txsnp.received));
+    tb_info($sformatf("links: RXREQ %0d RXRSP0 %0d RXRSP1 %0d RXDAT %0d TXRSP %0d TXDAT %0d TXSNP %0d flits",
+                      link.rxreq.sent, link.rxrsp.sent, link.rxrsp1.sent, link.rxdat.sent,
+                      link.txrsp.received, link.txdat.received, link.txsnp.received));
+    tb_info($sformatf("RSP channels: %0d cycles with a flit on both, SN-F DMT queue peak %0d flits",
+                      link.rsp_both_cycles, snf.dmt_out_peak));
     sb.report();
   endfunction
 

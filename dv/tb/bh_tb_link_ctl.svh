@@ -16,6 +16,8 @@ class bh_tb_link_ctl;
   int          in_deact_age;
   int          out_stops;
   int          in_stops;
+  bit          hold_stop;    // stay in STOP until released
+  int          drop_after;   // leave RUN this many cycles after reaching it, when >= 0
 
   function new(string name, virtual bh_tb_link_if vif);
     this.name = name;
@@ -31,6 +33,7 @@ class bh_tb_link_ctl;
     run_age   = 0;
     out_deact_age = 0;
     in_deact_age  = 0;
+    drop_after    = -1;
     vif.rx_req      <= 1'b0;
     vif.tx_ack      <= 1'b0;
     vif.sactive_out <= 1'b1;
@@ -54,10 +57,14 @@ class bh_tb_link_ctl;
     return out_state == LINK_DEACTIVATE;
   endfunction
 
-  // The slice sees the request drop one cycle late, so a credit it sent in
-  // that cycle is still legal
+  // The slice sees the request drop one cycle late, so a credit in the first
+  // DEACTIVATE cycle is still legal and is returned with the others
   function bit out_credit_ok();
-    return (out_state == LINK_RUN) || (out_state == LINK_DEACTIVATE && out_deact_age <= 2);
+    return (out_state == LINK_RUN) || out_first_deact();
+  endfunction
+
+  function bit out_first_deact();
+    return out_state == LINK_DEACTIVATE && out_deact_age == 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -94,14 +101,16 @@ class bh_tb_link_ctl;
       LINK_STOP: begin
         if (rx_ack) tb_error($sformatf("%s: RX LINKACTIVEACK high in STOP", name));
         if (req_delay > 0) req_delay--;
-        else if (!want_down) out_state = LINK_ACTIVATE;
+        else if (!want_down && !hold_stop) out_state = LINK_ACTIVATE;
       end
       LINK_ACTIVATE: if (rx_ack) out_state = LINK_RUN;
       LINK_RUN: begin
         if (!rx_ack) tb_error($sformatf("%s: RX LINKACTIVEACK dropped in RUN", name));
-        if (want_down) begin
+        if (drop_after > 0) drop_after--;
+        if (want_down || drop_after == 0) begin
           out_state     = LINK_DEACTIVATE;
           out_deact_age = 0;
+          drop_after    = -1;
         end
       end
       default: begin

@@ -44,6 +44,21 @@ package bh_tb_pkg;
   int unsigned     retry_samples[16];
   int unsigned     grant_count;
 
+  // Filter fill check, answered by the testbench top through the filter peek
+  bit              fill_check_ask;
+  bit              fill_check_done;
+  line_t           fill_check_base;
+  int              fill_check_lines;
+  int unsigned     fill_check_present;
+
+  // Flits that met in one cycle at the slice inputs, counted by the
+  // testbench top: two CompAcks, a CompAck beside a snoop response of its
+  // own entry, and two snoop responses beside snoop data of one entry
+  int unsigned     meet_two_acks;
+  int unsigned     meet_ack_snoop;
+  int unsigned     meet_triple;
+  int unsigned     meet_resp_data;
+
   function automatic void tb_error(string msg);
     error_count++;
     $error("[%0d] %s", cycle, msg);

@@ -14,6 +14,22 @@ class bh_tb_req_link;
   bh_tb_chan_rx #(SNP_FLIT_W)         txsnp;
   bh_tb_rnf_agent                     by_node[int];
 
+  // RSP flits waiting for a channel, oldest first, with the channel a test
+  // asks for (-1 for either)
+  rsp_flit_t                          rsp_wait[$];
+  int                                 rsp_want[$];
+  int                                 rsp_starved;
+  longint                             rsp_sent[2];
+  longint                             rsp_both_cycles;
+
+  // Acceptance window: first sends of requests on RXREQ inside it, and the
+  // RetryAcks those got
+  longint unsigned                    window_start;
+  longint unsigned                    window_end;
+  bit                                 window_sent[logic [NODEID_W+TXNID_W-1:0]];
+  int unsigned                        window_first_sends;
+  int unsigned                        window_retried;
+
   function new(bh_tb_cfg cfg, virtual bh_tb_link_if link_vif,
                virtual bh_tb_chan_if #(REQ_FLIT_W) rxreq_vif,
                virtual bh_tb_chan_if #(RSP_FLIT_W) rxrsp_vif,
@@ -52,15 +68,23 @@ class bh_tb_req_link;
     txrsp.depth     = cfg.pick_depth();
     txdat.depth     = cfg.pick_depth();
     txsnp.depth     = cfg.pick_depth();
-    rxrsp.starve_limit = 64;
-    rxrsp1.starve_limit = 64;
     rxdat.starve_limit = 64;
+
+    // The RSP gap is drawn once per cycle for both channels in dispatch_rsp
+    rxrsp.gap_pct  = 0;
+    rxrsp1.gap_pct = 0;
+    rxrsp1.enabled = cfg.rxrsp1_on;
   endfunction
 
   function void reset();
     run_cycle       = 0;
     req_credit_seen = 0;
+    rsp_starved     = 0;
+    rsp_wait.delete();
+    rsp_want.delete();
+    window_sent.delete();
     ctl.reset();
+    ctl.hold_stop = !cfg.rxrsp1_on;
     rxreq.reset();
     rxrsp.reset();
     rxrsp1.reset();
@@ -77,8 +101,9 @@ class bh_tb_req_link;
     rxreq.push(flit);
   endfunction
 
-  function void send_rsp(rsp_flit_t flit);
-    rxrsp.push(flit);
+  function void send_rsp(rsp_flit_t flit, int channel = -1);
+    rsp_wait.push_back(flit);
+    rsp_want.push_back(cfg.rxrsp1_on ? channel : 0);
   endfunction
 
   function void send_dat(dat_flit_t flit);
@@ -86,7 +111,7 @@ class bh_tb_req_link;
   endfunction
 
   function bit idle();
-    return rxreq.idle() && rxrsp.idle() && rxrsp1.idle() && rxdat.idle();
+    return rxreq.idle() && rxrsp.idle() && rxrsp1.idle() && rxdat.idle() && rsp_wait.size() == 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -99,11 +124,11 @@ class bh_tb_req_link;
         && (rxdat.credits == 0);
     in_back   = (txrsp.granted == 0) && (txdat.granted == 0) && (txsnp.granted == 0);
     ctl.step(out_empty, in_back);
-    rxreq.sample(ctl.out_credit_ok());
+    rxreq.sample(ctl.out_credit_ok(), ctl.out_first_deact());
     check_first_credit();
-    rxrsp.sample(ctl.out_credit_ok());
-    rxrsp1.sample(ctl.out_credit_ok());
-    rxdat.sample(ctl.out_credit_ok());
+    rxrsp.sample(ctl.out_credit_ok(), ctl.out_first_deact());
+    rxrsp1.sample(ctl.out_credit_ok(), ctl.out_first_deact());
+    rxdat.sample(ctl.out_credit_ok(), ctl.out_first_deact());
     txrsp.sample(ctl.in_active());
     txdat.sample(ctl.in_active());
     txsnp.sample(ctl.in_active());
@@ -137,6 +162,10 @@ class bh_tb_req_link;
       flit = txrsp.got.pop_front();
       if (flit.opcode == RSP_LCRD_RETURN) continue;
       check_protocol_flit("TXRSP");
+      if (flit.opcode == RSP_RETRY_ACK && window_sent.exists({flit.tgt_id, flit.txn_id})) begin
+        window_retried++;
+        window_sent.delete({flit.tgt_id, flit.txn_id});
+      end
       if (flit.src_id != cfg.home_id)
         tb_error($sformatf("TXRSP: SrcID %0d is not the home", flit.src_id));
       if (by_node.exists(int'(flit.tgt_id))) by_node[int'(flit.tgt_id)].receive_rsp(flit);
@@ -166,12 +195,91 @@ class bh_tb_req_link;
 
   function void drive();
     rxreq.drive(ctl.out_run(), ctl.out_draining());
+    note_first_send();
+    dispatch_rsp();
     rxrsp.drive(ctl.out_run(), ctl.out_draining());
     rxrsp1.drive(ctl.out_run(), ctl.out_draining());
     rxdat.drive(ctl.out_run(), ctl.out_draining());
     txrsp.drive(ctl.in_run());
     txdat.drive(ctl.in_run());
     txsnp.drive(ctl.in_run());
+  endfunction
+
+  // A request staged now is on RXREQ in the next cycle
+  function void note_first_send();
+    req_flit_t flit;
+    if (!rxreq.staged || cycle < window_start || cycle >= window_end) return;
+    flit = rxreq.staged_flit;
+    if (flit.opcode == REQ_LCRD_RETURN || flit.opcode == REQ_PCRD_RETURN || !flit.allow_retry)
+      return;
+    window_first_sends++;
+    window_sent[{flit.src_id, flit.txn_id}] = 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RSP channel choice
+  // ---------------------------------------------------------------------------
+  // Work-conserving: a waiting flit takes any channel that holds a credit.
+  // Each node sends at most one RSP flit per cycle over both channels. When
+  // both channels are free, RSP_SKEW percent of flits take RXRSP0, or half
+  // of them without a skew.
+  function bit rsp_free(int channel);
+    if (channel == 0) return rxrsp.credits > 0 && rxrsp.queue.size() == 0;
+    return cfg.rxrsp1_on && rxrsp1.credits > 0 && rxrsp1.queue.size() == 0;
+  endfunction
+
+  function int pick_channel();
+    int skew;
+    skew = (cfg.rsp_skew < 0) ? 50 : cfg.rsp_skew;
+    return ($urandom_range(99) < skew) ? 0 : 1;
+  endfunction
+
+  function void dispatch_rsp();
+    bit free[2];
+    bit node_used[int];
+    int k;
+
+    free[0] = rsp_free(0);
+    free[1] = rsp_free(1);
+    if (rsp_wait.size() > 0 && rxrsp.credits == 0 && !(cfg.rxrsp1_on && rxrsp1.credits > 0) &&
+        ctl.out_run()) begin
+      rsp_starved++;
+      if (rsp_starved == 64)
+        tb_error($sformatf("RXRSP: no L-credit on either channel for %0d cycles with flits waiting",
+                           rsp_starved));
+    end else begin
+      rsp_starved = 0;
+    end
+    if (!ctl.out_run() || rsp_wait.size() == 0) return;
+    if ($urandom_range(99) < cfg.link_gap_pct) return;
+
+    k = 0;
+    while (k < rsp_wait.size() && (free[0] || free[1])) begin
+      int node;
+      int channel;
+      node    = int'(rsp_wait[k].src_id);
+      channel = rsp_want[k];
+      if (node_used.exists(node)) begin
+        k++;
+        continue;
+      end
+      if (channel < 0) begin
+        if (free[0] && free[1]) channel = pick_channel();
+        else channel = free[0] ? 0 : 1;
+      end
+      if (!free[channel]) begin
+        k++;
+        continue;
+      end
+      if (channel == 0) rxrsp.push(rsp_wait[k]);
+      else rxrsp1.push(rsp_wait[k]);
+      rsp_sent[channel]++;
+      free[channel]   = 0;
+      node_used[node] = 1;
+      rsp_wait.delete(k);
+      rsp_want.delete(k);
+    end
+    if (rxrsp.queue.size() > 0 && rxrsp1.queue.size() > 0) rsp_both_cycles++;
   endfunction
 
 endclass

@@ -50,6 +50,9 @@ class bh_tb_rnf_agent;
   int               fwded_delay;
   rsp_flit_t        held_rsp[$];
   longint unsigned  held_due[$];
+  int               held_chan[$];
+  dat_flit_t        held_dat[$];
+  longint unsigned  held_dat_due[$];
   longint unsigned  fwded_sent_at;
   longint unsigned  comp_ack_at;
   bit               choose_excl;
@@ -57,6 +60,16 @@ class bh_tb_rnf_agent;
   // CompAck of a line held until a given cycle, or for a number of cycles
   longint unsigned  comp_ack_release[line_t];
   int               comp_ack_delay[line_t];
+
+  // Answers to snoops of a line held until a given cycle, and the RSP
+  // channel that a test asks for per line (-1 or absent for either)
+  longint unsigned  snoop_release[line_t];
+  int               snoop_channel[line_t];
+  int               comp_ack_channel[line_t];
+
+  // DAT flits in from the home and the mesh, taken at one per cycle
+  dat_flit_t        dat_in[$];
+  int unsigned      dat_in_peak;
 
   // Statistics
   int unsigned      op_count[int];
@@ -84,6 +97,13 @@ class bh_tb_rnf_agent;
     directed_opt.delete();
     held_rsp.delete();
     held_due.delete();
+    held_chan.delete();
+    held_dat.delete();
+    held_dat_due.delete();
+    snoop_release.delete();
+    snoop_channel.delete();
+    comp_ack_channel.delete();
+    dat_in.delete();
     comp_ack_release.delete();
     comp_ack_delay.delete();
     foreach (grants[t]) begin
@@ -258,12 +278,28 @@ class bh_tb_rnf_agent;
   // ===========================================================================
   function void send_rsp(logic [RSP_OPCODE_W-1:0] opcode, int tgt, int txn_id,
                          logic [QOS_W-1:0] qos,
-                         logic [RESP_W-1:0] resp, logic [RESP_W-1:0] fwd_state);
+                         logic [RESP_W-1:0] resp, logic [RESP_W-1:0] fwd_state,
+                         int channel = -1);
     rsp_flit_t flit;
     flit = make_rsp(opcode, tgt, txn_id, qos, resp, fwd_state);
     if (opcode == RSP_COMP_ACK) comp_ack_at = cycle;
     if (opcode == RSP_SNP_RESP_FWDED) fwded_sent_at = cycle;
-    link.send_rsp(flit);
+    link.send_rsp(flit, channel);
+  endfunction
+
+  // A snoop answer leaves now, or at the release cycle a test set for its line
+  function void answer_rsp(line_t line, logic [RSP_OPCODE_W-1:0] opcode, int tgt, int txn_id,
+                           logic [QOS_W-1:0] qos, logic [RESP_W-1:0] resp,
+                           logic [RESP_W-1:0] fwd_state, longint unsigned due);
+    int channel;
+    channel = snoop_channel.exists(line) ? snoop_channel[line] : -1;
+    if (due > cycle) begin
+      held_rsp.push_back(make_rsp(opcode, tgt, txn_id, qos, resp, fwd_state));
+      held_due.push_back(due);
+      held_chan.push_back(channel);
+    end else begin
+      send_rsp(opcode, tgt, txn_id, qos, resp, fwd_state, channel);
+    end
   endfunction
 
   function rsp_flit_t make_rsp(logic [RSP_OPCODE_W-1:0] opcode, int tgt, int txn_id,
@@ -283,6 +319,9 @@ class bh_tb_rnf_agent;
 
   // A held CompAck waits in the agent, so RXRSP stays free for snoop answers
   function void send_comp_ack(bh_tb_txn txn, int tgt, int dbid);
+    int channel;
+    channel = comp_ack_channel.exists(txn.line) ? comp_ack_channel[txn.line] : -1;
+    comp_ack_channel.delete(txn.line);
     if (comp_ack_delay.exists(txn.line)) begin
       comp_ack_release[txn.line] = cycle + longint'(comp_ack_delay[txn.line]);
       comp_ack_delay.delete(txn.line);
@@ -290,11 +329,12 @@ class bh_tb_rnf_agent;
     if (comp_ack_release.exists(txn.line) && comp_ack_release[txn.line] > cycle) begin
       held_rsp.push_back(make_rsp(RSP_COMP_ACK, tgt, dbid, txn.flit.qos, RESP_I, RESP_I));
       held_due.push_back(comp_ack_release[txn.line]);
+      held_chan.push_back(channel);
       comp_ack_release.delete(txn.line);
       return;
     end
     comp_ack_release.delete(txn.line);
-    send_rsp(RSP_COMP_ACK, tgt, dbid, txn.flit.qos, RESP_I, RESP_I);
+    send_rsp(RSP_COMP_ACK, tgt, dbid, txn.flit.qos, RESP_I, RESP_I, channel);
   endfunction
 
   // Held responses leave once due
@@ -307,10 +347,15 @@ class bh_tb_rnf_agent;
         continue;
       end
       if (held_rsp[k].opcode == RSP_COMP_ACK) comp_ack_at = cycle;
-      else fwded_sent_at = cycle;
-      link.send_rsp(held_rsp[k]);
+      if (held_rsp[k].opcode == RSP_SNP_RESP_FWDED) fwded_sent_at = cycle;
+      link.send_rsp(held_rsp[k], held_chan[k]);
       held_rsp.delete(k);
       held_due.delete(k);
+      held_chan.delete(k);
+    end
+    while (held_dat.size() > 0 && held_dat_due[0] <= cycle) begin
+      link.send_dat(held_dat.pop_front());
+      void'(held_dat_due.pop_front());
     end
   endfunction
 
@@ -319,7 +364,7 @@ class bh_tb_rnf_agent;
                           logic [QOS_W-1:0] qos,
                           int home_nid, int dbid, logic [RESP_W-1:0] resp,
                           logic [RESP_W-1:0] fwd_state, line_data_t data, line_mask_t valid,
-                          line_poison_t poison, bit to_mesh);
+                          line_poison_t poison, bit to_mesh, longint unsigned due = 0);
     line_data_t kept;
     kept = data & mask_bits(valid);
     for (int half = 0; half < 2; half++) begin
@@ -340,7 +385,10 @@ class bh_tb_rnf_agent;
       flit.data_check = data_check_gen(flit.data);
       flit.poison     = poison[half*POISON_W+:POISON_W];
       if (to_mesh) mesh.send(flit);
-      else link.send_dat(flit);
+      else if (due > cycle) begin
+        held_dat.push_back(flit);
+        held_dat_due.push_back(due);
+      end else link.send_dat(flit);
     end
   endfunction
 
@@ -651,7 +699,17 @@ class bh_tb_rnf_agent;
   // ===========================================================================
   // Read data from the home, the SN-F (DMT) or a peer (DCT)
   // ===========================================================================
+  // The node's RXDAT port takes one flit per cycle from the home and the mesh
   function void receive_dat(dat_flit_t flit);
+    dat_in.push_back(flit);
+    if (dat_in.size() > dat_in_peak) dat_in_peak = dat_in.size();
+  endfunction
+
+  function void take_dat();
+    if (dat_in.size() > 0) accept_dat(dat_in.pop_front());
+  endfunction
+
+  function void accept_dat(dat_flit_t flit);
     bh_tb_txn txn;
     bit       half;
 
@@ -837,6 +895,7 @@ class bh_tb_rnf_agent;
     logic [RESP_W-1:0] resp;
     logic [RESP_W-1:0] fwd_state;
     bit                copy_back;
+    longint unsigned   due;
 
     if (!is_rnf) begin
       tb_error($sformatf("node %0d: I/O requester snooped (%0h)", id, flit.opcode));
@@ -851,7 +910,7 @@ class bh_tb_rnf_agent;
                          flit.fwd_nid, flit.fwd_txn_id));
     if (flit.opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD} && !cfg.dct_on)
       tb_error($sformatf("node %0d: forwarding snoop while DCT is disabled", id));
-    if (int'(flit.txn_id) >= cfg.trackers) sb.bi_snoops++;
+    if (int'(flit.txn_id) >= cfg.trackers) sb.note_bi_snoop(flit.addr[ADDR_W-1:LINE_OFFSET_W]);
     line      = flit.addr[ADDR_W-1:LINE_OFFSET_W];
     state     = state_of(line);
     entry     = get_line(line);
@@ -862,33 +921,31 @@ class bh_tb_rnf_agent;
       tb_info($sformatf("node %0d snoop %0h line %h in %s%s", id, flit.opcode, line,
                         state_name(state), copy_back ? " (CopyBack pending)" : ""));
 
+    due = snoop_release.exists(line) ? snoop_release[line] : 0;
     snoop_answer(state, flit.opcode, next, kind, resp, fwd_state);
     case (kind)
       ANSWER_RESP:
-        send_rsp(RSP_SNP_RESP, int'(flit.src_id), int'(flit.txn_id), flit.qos, resp, RESP_I);
+        answer_rsp(line, RSP_SNP_RESP, int'(flit.src_id), int'(flit.txn_id), flit.qos, resp,
+                   RESP_I, due);
       ANSWER_DATA:
         send_line(DAT_SNP_RESP_DATA, int'(flit.src_id), int'(flit.txn_id), flit.qos, 0, 0, resp,
-                  RESP_I, entry.data, '1, entry.poison, 0);
+                  RESP_I, entry.data, '1, entry.poison, 0, due);
       ANSWER_DATA_PTL:
         send_line(DAT_SNP_RESP_DATA_PTL, int'(flit.src_id), int'(flit.txn_id), flit.qos, 0, 0,
-                  resp, RESP_I, entry.data, entry.valid, entry.poison, 0);
+                  resp, RESP_I, entry.data, entry.valid, entry.poison, 0, due);
       ANSWER_FWD: begin
         if (state == CS_I || state == CS_UCE) begin
-          send_rsp(RSP_SNP_RESP, int'(flit.src_id), int'(flit.txn_id), flit.qos, RESP_I, RESP_I);
+          answer_rsp(line, RSP_SNP_RESP, int'(flit.src_id), int'(flit.txn_id), flit.qos, RESP_I,
+                     RESP_I, due);
         end else begin
           if (int'(flit.fwd_nid) == id || int'(flit.fwd_nid) >= cfg.num_rnf)
             tb_error($sformatf("node %0d: forwarding snoop with FwdNID %0d", id, flit.fwd_nid));
           send_line(DAT_COMP_DATA, int'(flit.fwd_nid), int'(flit.fwd_txn_id), flit.qos,
                     int'(flit.src_id), int'(flit.txn_id), fwd_state, RESP_I, entry.data, '1,
                     entry.poison, 1);
-          if (fwded_delay > 0) begin
-            held_rsp.push_back(make_rsp(RSP_SNP_RESP_FWDED, int'(flit.src_id), int'(flit.txn_id),
-                                        flit.qos, resp, fwd_state));
-            held_due.push_back(cycle + longint'(fwded_delay));
-          end else begin
-            send_rsp(RSP_SNP_RESP_FWDED, int'(flit.src_id), int'(flit.txn_id), flit.qos, resp,
-                     fwd_state);
-          end
+          if (fwded_delay > 0) due = cycle + longint'(fwded_delay);
+          answer_rsp(line, RSP_SNP_RESP_FWDED, int'(flit.src_id), int'(flit.txn_id), flit.qos,
+                     resp, fwd_state, due);
         end
       end
       default: begin

@@ -30,6 +30,10 @@ class bh_tb_scoreboard;
   int unsigned sf_checks;
   int unsigned bi_snoops;
 
+  // Back-invalidation snoops in arrival order, for tests that time them
+  line_t           bi_snoop_line[$];
+  longint unsigned bi_snoop_cycle[$];
+
   // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
@@ -207,6 +211,12 @@ class bh_tb_scoreboard;
       missing_sweep.delete(stale[k]);
     end
     sweep++;
+  endfunction
+
+  function void note_bi_snoop(line_t line);
+    bi_snoops++;
+    bi_snoop_line.push_back(line);
+    bi_snoop_cycle.push_back(cycle);
   endfunction
 
   // ---------------------------------------------------------------------------

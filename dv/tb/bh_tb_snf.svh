@@ -37,6 +37,10 @@ class bh_tb_snf;
   longint unsigned rsp_due_cycle[$];
   int              next_dbid;
 
+  // DMT data towards requesters, at most dmt_rate flits per cycle
+  dat_flit_t       dmt_out[$];
+  int unsigned     dmt_out_peak;
+
   // ReadNoSnp requests and landed writes, for directed checks
   req_flit_t       read_log[$];
   bh_tb_mem_op     write_log[$];
@@ -87,6 +91,7 @@ class bh_tb_snf;
     writes.delete();
     rsp_due.delete();
     rsp_due_cycle.delete();
+    dmt_out.delete();
     next_dbid = 0;
   endfunction
 
@@ -100,7 +105,7 @@ class bh_tb_snf;
 
   function bit idle();
     return reads.size() == 0 && line_order.size() == 0 && writes.size() == 0 &&
-           rsp_due.size() == 0 && rxrsp.idle() && rxdat.idle();
+           rsp_due.size() == 0 && dmt_out.size() == 0 && rxrsp.idle() && rxdat.idle();
   endfunction
 
   function line_data_t read_mem(line_t line);
@@ -122,8 +127,8 @@ class bh_tb_snf;
     ctl.step(out_empty, in_back);
     txreq.sample(ctl.in_active());
     txdat.sample(ctl.in_active());
-    rxrsp.sample(ctl.out_credit_ok());
-    rxdat.sample(ctl.out_credit_ok());
+    rxrsp.sample(ctl.out_credit_ok(), ctl.out_first_deact());
+    rxdat.sample(ctl.out_credit_ok(), ctl.out_first_deact());
   endfunction
 
   function void process();
@@ -143,6 +148,7 @@ class bh_tb_snf;
     end
     return_reads();
     release_responses();
+    for (int k = 0; k < cfg.dmt_rate && dmt_out.size() > 0; k++) mesh.send(dmt_out.pop_front());
   endfunction
 
   function void drive();
@@ -315,8 +321,9 @@ class bh_tb_snf;
       flit.data_check = data_check_gen(flit.data);
       flit.poison     = op.poison[half*POISON_W+:POISON_W];
       if (int'(op.req.return_nid) == int'(op.req.src_id)) rxdat.push(flit);
-      else mesh.send(flit);
+      else dmt_out.push_back(flit);
     end
+    if (dmt_out.size() > dmt_out_peak) dmt_out_peak = dmt_out.size();
   endfunction
 
   // ===========================================================================

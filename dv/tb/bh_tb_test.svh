@@ -102,15 +102,13 @@ class bh_tb_test;
     env.apb.expect_read(REG_CONFIG0, '1, config0, "CONFIG0");
     env.apb.expect_read(REG_CONFIG1, '1, config1, "CONFIG1");
     env.apb.expect_read(REG_NODE_ID, '1, node, "NODE_ID");
-    env.apb.expect_read(REG_CTRL, '1, 32'h7, "CTRL");
+    env.apb.expect_read(REG_CTRL, '1, cfg.rxrsp1_on ? 32'h7 : 32'h3, "CTRL");
     env.apb.expect_read(REG_AGING, '1, AGING_RESET, "AGING");
     env.apb.expect_read(REG_STATUS, 32'h0000_0FF1, 32'h0000_0AA1, "STATUS");
     env.apb.read_unmapped(12'hFFC);
 
     if (!cfg.dmt_en || !cfg.dct_en) begin
-      ctrl = 32'h7;
-      ctrl[CTRL_DMT_EN] = cfg.dmt_en;
-      ctrl[CTRL_DCT_EN] = cfg.dct_en;
+      ctrl = cfg.ctrl_value();
       env.apb.write(REG_CTRL, ctrl);
       env.apb.expect_read(REG_CTRL, '1, ctrl, "CTRL");
       cfg.dmt_on = cfg.dmt_en;
@@ -183,6 +181,7 @@ class bh_tb_test;
     join_none
     set_auto(0);
     @(posedge env.clock_vif.rst_n);
+    if (!cfg.rxrsp1_on) turn_off_rxrsp1(0);
     wait_ready();
     check_registers();
     fork
@@ -218,6 +217,10 @@ class bh_tb_test;
       "err_wuptl_udp":     run_err_wuptl_udp();
       "atomic_ops":        run_atomic_ops();
       "err_atomic_udp":    run_err_atomic_udp();
+      "deact_credit":      run_deact_credit();
+      "bi_wait":           run_bi_wait();
+      "snoop_triple":      run_snoop_triple();
+      "compack_pairs":     run_compack_pairs();
       default:             tb_error($sformatf("unknown test %s", cfg.test_name));
     endcase
 
@@ -264,12 +267,33 @@ class bh_tb_test;
     env.link.rxreq.vif.flitpend <= 1'b1;
     env.link.rxreq.vif.flitv    <= 1'b1;
     env.link.rxreq.vif.flit     <= flit;
-    env.link.ctl.activate_now();
     env.snf.ctl.activate_now();
-    fork
-      env.apb.read_first_cycle(REG_ID, ID_VALUE);
-      watch_first_link_cycles();
-    join
+    if (cfg.rxrsp1_on) begin
+      env.link.ctl.activate_now();
+      fork
+        env.apb.read_first_cycle(REG_ID, ID_VALUE);
+        watch_first_link_cycles();
+      join
+    end else begin
+      fork
+        turn_off_rxrsp1(1);
+        watch_first_link_cycles();
+      join
+    end
+  endtask
+
+  // One RSP channel: CTRL.RXRSP1_EN is cleared while the requester RX link
+  // is in STOP, and only then may the testbench raise its LINKACTIVEREQ.
+  // now: write in the first cycle after reset.
+  task automatic turn_off_rxrsp1(bit now);
+    logic [APB_DATA_W-1:0] unused;
+    logic [APB_DATA_W-1:0] ctrl;
+    ctrl = 32'h7;
+    ctrl[CTRL_RXRSP1_EN] = 1'b0;
+    if (env.link.ctl.out_state != LINK_STOP || !env.link.ctl.hold_stop)
+      tb_error("requester RX link left STOP before CTRL.RXRSP1_EN was cleared");
+    env.apb.transfer(1, REG_CTRL, ctrl, 0, unused, now);
+    env.link.ctl.hold_stop = 0;
   endtask
 
   // Links in STOP in cycle 1, TX LINKACTIVEREQ raised in cycle 2
@@ -316,10 +340,24 @@ class bh_tb_test;
     end
     cycles(50);
     if ($test$plusargs("RESET_AT") && resets_seen == 0) tb_error("the mid-traffic reset never came");
+    check_rsp_spread();
     env.check_memory();
     check_error_log();
     env.report();
   endtask
+
+  // Both RSP channels carry traffic when both are on, and RXRSP1 none when it
+  // is off
+  function void check_rsp_spread();
+    longint total;
+    total = env.link.rsp_sent[0] + env.link.rsp_sent[1];
+    tb_info($sformatf("RSP flits: %0d on RXRSP0, %0d on RXRSP1", env.link.rsp_sent[0],
+                      env.link.rsp_sent[1]));
+    if (!cfg.rxrsp1_on && env.link.rsp_sent[1] != 0)
+      tb_error($sformatf("%0d RSP flits on RXRSP1 while it is off", env.link.rsp_sent[1]));
+    if (cfg.rxrsp1_on && total >= 200 && (env.link.rsp_sent[0] == 0 || env.link.rsp_sent[1] == 0))
+      tb_error("RSP traffic used only one of the two channels");
+  endfunction
 
   // ===========================================================================
   // Random traffic
@@ -361,9 +399,7 @@ class bh_tb_test;
   task automatic toggle_links();
     logic [APB_DATA_W-1:0] ctrl;
     toggling = 1;
-    ctrl     = 32'h0;
-    ctrl[CTRL_DMT_EN] = cfg.dmt_en;
-    ctrl[CTRL_DCT_EN] = cfg.dct_en;
+    ctrl     = cfg.ctrl_value();
     while (!stop_toggling) begin
       int which;
       int stops;
@@ -424,39 +460,101 @@ class bh_tb_test;
   endfunction
 
   // ===========================================================================
-  // Acceptance rate: one requester offers an address-disjoint ReadShared in
-  // every cycle, optionally after enough misses to fill every filter way
+  // Acceptance rate: the requesters take turns offering one address-disjoint
+  // ReadShared per cycle, optionally after enough misses to fill every
+  // filter way. Acceptance is counted at RXREQ: first sends inside the
+  // window that got no RetryAck.
   // ===========================================================================
-  localparam int ACCEPT_WINDOW = 20000;
-  localparam int ACCEPT_WARMUP = 1000;
-  localparam int ACCEPT_TARGET = 95;
+  localparam int ACCEPT_WINDOW  = 20000;
+  localparam int ACCEPT_WARMUP  = 1000;
+  localparam int ACCEPT_TARGET  = 95;
+  localparam int ACCEPT_READERS = 4;
 
   task automatic run_accept();
     int              prefill;
+    int              readers;
     int unsigned     accepted;
+    int unsigned     done_before;
+    int unsigned     bi_before;
+    int unsigned     done_in_window;
+    int unsigned     bi_in_window;
     longint unsigned start;
-    bh_tb_rnf_agent  reader;
+    bit              window_open;
+    bit              window_closed;
     if (!$value$plusargs("ACCEPT_PREFILL=%d", prefill)) prefill = 0;
-    reader = agent(0);
+    readers = env.rnf.size();
+    if (readers < ACCEPT_READERS)
+      tb_error($sformatf("acceptance run with %0d requesters, at least %0d needed", readers,
+                         ACCEPT_READERS));
 
     // Fill the filter, overshooting the entry count because sets fill unevenly
-    for (int n = 0; n < prefill; n++) reader.request(REQ_READ_SHARED, line_t'('h100_0000 + n));
-    if (prefill > 0) wait_quiet("filter fill", prefill * 4);
+    for (int n = 0; n < prefill; n++)
+      agent(n % readers).request(REQ_READ_SHARED, line_t'('h100_0000 + n));
+    if (prefill > 0) begin
+      wait_quiet("filter fill", prefill * 4);
+      check_filter_full(line_t'('h100_0000), prefill);
+    end
 
-    start               = cycle + ACCEPT_WARMUP;
-    reader.window_start = start;
-    reader.window_end   = start + ACCEPT_WINDOW;
-    for (int n = 0; n < ACCEPT_WINDOW + 2 * ACCEPT_WARMUP; n++)
-      reader.request(REQ_READ_SHARED, line_t'('h200_0000 + n));
+    start                  = cycle + ACCEPT_WARMUP;
+    env.link.window_start  = start;
+    env.link.window_end    = start + ACCEPT_WINDOW;
+    done_before            = 0;
+    bi_before              = 0;
+    done_in_window         = 0;
+    bi_in_window           = 0;
+    window_open            = 0;
+    window_closed          = 0;
+    for (int n = 0; n < ACCEPT_WINDOW + 2 * ACCEPT_WARMUP; n++) begin
+      agent(n % readers).request(REQ_READ_SHARED, line_t'('h200_0000 + n));
+      cycles(1);
+      if (!window_open && cycle >= start) begin
+        window_open = 1;
+        done_before = completions();
+        bi_before   = env.sb.bi_snoops;
+      end
+      if (!window_closed && cycle >= start + ACCEPT_WINDOW) begin
+        window_closed  = 1;
+        done_in_window = completions() - done_before;
+        bi_in_window   = env.sb.bi_snoops - bi_before;
+      end
+    end
     wait_quiet("acceptance run", 4 * ACCEPT_WINDOW);
 
-    accepted = reader.window_sent - reader.window_retried;
-    $display("ACCEPT_RATE %0d.%02d%% (%0d of %0d cycles, %0d retried, filter fill %0d)",
+    accepted = env.link.window_first_sends - env.link.window_retried;
+    $display("ACCEPT_RATE %0d.%02d%% (%0d of %0d cycles, %0d retried, filter fill %0d, %0d requesters)",
              accepted * 100 / ACCEPT_WINDOW, (accepted * 10000 / ACCEPT_WINDOW) % 100, accepted,
-             ACCEPT_WINDOW, reader.window_retried, prefill);
+             ACCEPT_WINDOW, env.link.window_retried, prefill, readers);
+    $display("READS_COMPLETED_PER_CYCLE %0.3f, BACK_INVALIDATION_SNOOPS_PER_CYCLE %0.3f",
+             real'(done_in_window) / ACCEPT_WINDOW, real'(bi_in_window) / ACCEPT_WINDOW);
+    if (prefill > 0)
+      $display("EVICTING_READS_PER_CYCLE %0.3f", real'(done_in_window) / ACCEPT_WINDOW);
     if (accepted * 100 < ACCEPT_TARGET * ACCEPT_WINDOW)
       tb_error($sformatf("%0d requests accepted in %0d cycles, below %0d%%", accepted,
                          ACCEPT_WINDOW, ACCEPT_TARGET));
+  endtask
+
+  function int unsigned completions();
+    int unsigned done;
+    done = 0;
+    foreach (env.requesters[k]) done += env.requesters[k].completed;
+    return done;
+  endfunction
+
+  // Every filter way holds one of the prefilled lines, read through the
+  // filter peek by the testbench top
+  task automatic check_filter_full(line_t base, int lines);
+    int unsigned ways;
+    ways = cfg.sf_sets * cfg.sf_ways;
+    fill_check_base  = base;
+    fill_check_lines = lines;
+    fill_check_done  = 0;
+    fill_check_ask   = 1;
+    while (!fill_check_done) cycles(1);
+    tb_info($sformatf("filter after the prefill: %0d of %0d ways hold a prefilled line",
+                      fill_check_present, ways));
+    if (fill_check_present < ways)
+      tb_error($sformatf("filter not full after the prefill: %0d of %0d ways valid",
+                         fill_check_present, ways));
   endtask
 
   // ===========================================================================
@@ -1672,6 +1770,268 @@ class bh_tb_test;
                              env.snf.read_poison(line)));
       end
     end
+  endtask
+
+  // ===========================================================================
+  // Deactivation with a credit in flight: the partner drops LINKACTIVEREQ
+  // 0 to 9 cycles after each RX link reaches RUN, while the slice is still
+  // handing out its first credits. Each RX channel must see an LCRDV in the
+  // partner's first DEACTIVATE cycle, which the partner counts and returns.
+  // Random traffic afterwards shows that no credit was lost.
+  // ===========================================================================
+  localparam int LINK_BOUND = 2000;
+
+  task automatic run_deact_credit();
+    int    rounds;
+    string counts;
+    int unsigned seen[6];
+    string names[6];
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 40;
+    for (int r = 0; r < rounds; r++) begin
+      bh_tb_link_ctl ctl;
+      int            stops;
+      ctl   = (r % 2 == 0) ? env.link.ctl : env.snf.ctl;
+      stops = ctl.out_stops;
+      ctl.want_down = 1;
+      wait_stops(ctl, stops + 1);
+      ctl.drop_after = (r / 2) % 10;
+      ctl.want_down  = 0;
+      wait_stops(ctl, stops + 2);
+      wait_up("link after the early drop");
+    end
+
+    seen  = '{env.link.rxreq.first_deact_credits, env.link.rxrsp.first_deact_credits,
+              env.link.rxrsp1.first_deact_credits, env.link.rxdat.first_deact_credits,
+              env.snf.rxrsp.first_deact_credits, env.snf.rxdat.first_deact_credits};
+    names = '{"RXREQ", "RXRSP0", "RXRSP1", "RXDAT", "MEM_RXRSP", "MEM_RXDAT"};
+    counts = "";
+    foreach (seen[c]) counts = {counts, $sformatf(" %s %0d", names[c], seen[c])};
+    $display("DEACT_CREDITS%s", counts);
+    foreach (seen[c]) begin
+      if (c == 2 && !cfg.rxrsp1_on) continue;
+      if (seen[c] == 0)
+        tb_error($sformatf("%s: no credit given in the partner's first DEACTIVATE cycle",
+                           names[c]));
+    end
+    run_random();
+  endtask
+
+  task automatic wait_stops(bh_tb_link_ctl ctl, int stops);
+    int waited;
+    waited = 0;
+    while (ctl.out_stops < stops && waited < LINK_BOUND) begin
+      cycles(1);
+      waited++;
+    end
+    if (waited == LINK_BOUND)
+      tb_error($sformatf("%s: RX link did not reach STOP within %0d cycles", ctl.name, LINK_BOUND));
+  endtask
+
+  task automatic wait_up(string what);
+    int waited;
+    waited = 0;
+    while (!env.ready() && waited < LINK_BOUND) begin
+      cycles(1);
+      waited++;
+    end
+    if (waited == LINK_BOUND) tb_error($sformatf("%s: not in RUN after %0d cycles", what, LINK_BOUND));
+  endtask
+
+  // ===========================================================================
+  // Dirty victims faster than back-invalidations finish. Every way of a group
+  // of sets holds a line in UD, then one miss per set is sent at once. The
+  // wait of a miss for its back-invalidation entry is taken from its last
+  // send on RXREQ to the first back-invalidation snoop of its set, and must
+  // stay within BI_WAIT_BOUND.
+  // ===========================================================================
+  localparam int BI_WAIT_FIRST_SET = 4;
+  localparam int BI_WAIT_SETS      = 24;
+  localparam int BI_WAIT_QUEUED    = 24;
+
+  task automatic run_bi_wait();
+    int              set_of_line[line_t];
+    int unsigned     worst;
+    int unsigned     waited_long;
+    int unsigned     measured;
+    line_t           held[$];
+    int              holder[$];
+
+    // Dirty lines in every way
+    for (int s = 0; s < BI_WAIT_SETS; s++) begin
+      for (int w = 0; w < cfg.sf_ways; w++) begin
+        line_t line;
+        int    node;
+        line = env.set_line(BI_WAIT_FIRST_SET + s, 1 + w);
+        node = (s * cfg.sf_ways + w) % cfg.num_agents;
+        set_of_line[line] = BI_WAIT_FIRST_SET + s;
+        held.push_back(line);
+        holder.push_back(node);
+        agent(node).request(REQ_READ_UNIQUE, line);
+      end
+    end
+    wait_quiet("dirty fill", 200000);
+    foreach (held[k]) begin
+      void'(agent(holder[k]).try_store(held[k], 1));
+      if (agent(holder[k]).state_of(held[k]) != CS_UD)
+        tb_error($sformatf("%h: holder %0d in %s, expected UD", held[k], holder[k],
+                           state_name(agent(holder[k]).state_of(held[k]))));
+    end
+
+    // One miss per set, all offered at once
+    for (int s = 0; s < BI_WAIT_SETS; s++) begin
+      line_t line;
+      line = env.set_line(BI_WAIT_FIRST_SET + s, 40);
+      set_of_line[line] = BI_WAIT_FIRST_SET + s;
+      agent(s % cfg.num_agents).request(REQ_READ_SHARED, line);
+    end
+    wait_quiet("misses over dirty victims");
+
+    worst       = 0;
+    waited_long = 0;
+    measured    = 0;
+    for (int s = 0; s < BI_WAIT_SETS; s++) begin
+      line_t           line;
+      bh_tb_txn        txn;
+      longint unsigned snooped;
+      line = env.set_line(BI_WAIT_FIRST_SET + s, 40);
+      if (!agent(s % cfg.num_agents).last_done.exists(line)) begin
+        tb_error($sformatf("miss %h did not complete", line));
+        continue;
+      end
+      txn     = agent(s % cfg.num_agents).last_done[line];
+      snooped = 0;
+      foreach (env.sb.bi_snoop_line[k]) begin
+        if (env.sb.bi_snoop_cycle[k] >= txn.issue_cycle &&
+            set_of_line.exists(env.sb.bi_snoop_line[k]) &&
+            set_of_line[env.sb.bi_snoop_line[k]] == BI_WAIT_FIRST_SET + s) begin
+          snooped = env.sb.bi_snoop_cycle[k];
+          break;
+        end
+      end
+      if (snooped == 0) begin
+        tb_error($sformatf("miss %h: no back-invalidation of its set", line));
+        continue;
+      end
+      measured++;
+      if (snooped - txn.issue_cycle > worst) worst = int'(snooped - txn.issue_cycle);
+      if (snooped - txn.issue_cycle > BI_WAIT_QUEUED) waited_long++;
+      if (snooped - txn.issue_cycle > cfg.bi_wait_bound)
+        tb_error($sformatf("miss %h waited %0d cycles for its back-invalidation, bound %0d", line,
+                           snooped - txn.issue_cycle, cfg.bi_wait_bound));
+    end
+    $display("BI_WAIT_MAX %0d (bound %0d, %0d misses measured, %0d waited over %0d cycles)",
+             worst, cfg.bi_wait_bound, measured, waited_long, BI_WAIT_QUEUED);
+    if (waited_long == 0)
+      tb_error("no miss waited for a back-invalidation entry, so the test did not reach its case");
+  endtask
+
+  // ===========================================================================
+  // Three updates of one snoop context in one cycle. A back-invalidation of a
+  // line held SD by RN-F 1 and SC by RN-Fs 2 and 3 gets SnpResp from RN-F 2
+  // on RXRSP0, SnpResp from RN-F 3 on RXRSP1 and the second SnpRespData flit
+  // of RN-F 1 on RXDAT in one cycle. The answers are held and released with
+  // offsets around that alignment.
+  // ===========================================================================
+  task automatic run_snoop_triple();
+    int rounds;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
+    for (int r = 0; r < rounds; r++) begin
+      int              set;
+      int unsigned     bi_before;
+      line_t           y;
+      longint unsigned release_at;
+      set = 30 + r;
+      y   = env.set_line(set, 1);
+
+      agent(1).request(REQ_READ_UNIQUE, y);
+      wait_quiet("owner read");
+      void'(agent(1).try_store(y, 1));
+      agent(2).request(REQ_READ_SHARED, y);
+      wait_quiet("first sharer");
+      agent(3).request(REQ_READ_SHARED, y);
+      wait_quiet("second sharer");
+      if (agent(1).state_of(y) != CS_SD || agent(2).state_of(y) != CS_SC ||
+          agent(3).state_of(y) != CS_SC) begin
+        tb_error($sformatf("%h: holders in %s %s %s, expected SD SC SC", y,
+                           state_name(agent(1).state_of(y)), state_name(agent(2).state_of(y)),
+                           state_name(agent(3).state_of(y))));
+        continue;
+      end
+      fill_set(set, 2, 5, cfg.sf_ways - 1);
+
+      // The data is released at release_at, so its second flit is on RXDAT two
+      // cycles later, and the SnpResps one cycle after release_at
+      bi_before  = env.sb.bi_snoops;
+      release_at = cycle + 40;
+      agent(1).snoop_release[y] = release_at;
+      agent(2).snoop_release[y] = release_at + longint'(r % 3);
+      agent(3).snoop_release[y] = release_at + longint'(r % 3);
+      agent(2).snoop_channel[y] = 0;
+      agent(3).snoop_channel[y] = 1;
+      env.schedule(cycle + 2, 4, REQ_READ_SHARED, env.set_line(set, 40));
+      wait_quiet("back-invalidation of the shared line");
+      expect_back_invalidation(bi_before, "three holders");
+      for (int node = 1; node <= 3; node++) begin
+        if (agent(node).state_of(y) != CS_I)
+          tb_error($sformatf("RN-F %0d still holds %h in %s", node, y,
+                             state_name(agent(node).state_of(y))));
+        agent(node).snoop_release.delete(y);
+        agent(node).snoop_channel.delete(y);
+      end
+    end
+    $display("SNOOP_MEETS three %0d, response and data %0d", meet_triple, meet_resp_data);
+    if (meet_triple == 0)
+      tb_error("two SnpResps and a SnpRespData flit of one back-invalidation never met in one cycle");
+  endtask
+
+  // ===========================================================================
+  // CompAcks that meet in one cycle: two CompAcks of different reads, and a
+  // CompAck beside the SnpRespFwded of its own DCT read, which is the last
+  // snoop response of the entry. Both flits are held to one release cycle
+  // and put on different channels, in both orders.
+  // ===========================================================================
+  task automatic run_compack_pairs();
+    int rounds;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
+    for (int r = 0; r < rounds; r++) begin
+      line_t           first;
+      line_t           second;
+      line_t           shared;
+      longint unsigned release_at;
+      int              channel;
+      channel = r % 2;
+
+      // Two reads from memory, CompAcks held to one cycle
+      first      = line_t'('h5_0000 + r);
+      second     = line_t'('h5_1000 + r);
+      release_at = cycle + 200;
+      hold_comp_ack(1, first, release_at);
+      hold_comp_ack(2, second, release_at);
+      agent(1).comp_ack_channel[first]  = channel;
+      agent(2).comp_ack_channel[second] = 1 - channel;
+      agent(1).request(REQ_READ_SHARED, first);
+      agent(2).request(REQ_READ_SHARED, second);
+      wait_quiet("two held CompAcks");
+
+      // A DCT read whose CompAck meets the forwarder's SnpRespFwded
+      shared = line_t'('h5_2000 + r);
+      agent(3).request(REQ_READ_UNIQUE, shared);
+      wait_quiet("owner read");
+      release_at = cycle + 120;
+      agent(3).snoop_release[shared] = release_at;
+      agent(3).snoop_channel[shared] = channel;
+      hold_comp_ack(4, shared, release_at);
+      agent(4).comp_ack_channel[shared] = 1 - channel;
+      agent(4).request((r % 4 < 2) ? REQ_READ_SHARED : REQ_READ_UNIQUE, shared);
+      wait_quiet("DCT read with a held CompAck");
+      agent(3).snoop_release.delete(shared);
+      agent(3).snoop_channel.delete(shared);
+    end
+    $display("COMPACK_MEETS two CompAcks %0d, CompAck with its snoop response %0d", meet_two_acks,
+             meet_ack_snoop);
+    if (meet_two_acks == 0) tb_error("two CompAcks never met in one cycle");
+    if (meet_ack_snoop == 0)
+      tb_error("a CompAck never met the last snoop response of its entry in one cycle");
   endtask
 
 endclass

@@ -313,6 +313,59 @@ module tb;
 `endif
 
   // ===========================================================================
+  // Filter fill check
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (fill_check_ask) begin
+      int unsigned present;
+      present = 0;
+`ifndef BH_TB_NO_SF_PEEK
+      for (int n = 0; n < fill_check_lines; n++) begin
+        logic [NUM_RNF-1:0] presence;
+        presence = dut.u_sf.u_peek.presence_of(fill_check_base + line_t'(n));
+        if (presence != '0) present++;
+      end
+`endif
+      fill_check_present = present;
+      fill_check_ask     = 1'b0;
+      fill_check_done    = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Flits that meet in one cycle on RXRSP0, RXRSP1 and RXDAT
+  // ===========================================================================
+  always @(posedge clk) begin
+    rsp_flit_t first;
+    rsp_flit_t second;
+    dat_flit_t data;
+    bit        both;
+    bit        with_data;
+    if (rst_n === 1'b1) begin
+      first     = rxrsp.flit;
+      second    = rxrsp1.flit;
+      data      = rxdat.flit;
+      both      = rxrsp.flitv === 1'b1 && rxrsp1.flitv === 1'b1 &&
+                  first.opcode != RSP_LCRD_RETURN && second.opcode != RSP_LCRD_RETURN;
+      with_data = rxdat.flitv === 1'b1 &&
+                  data.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL};
+      if (both && first.opcode == RSP_COMP_ACK && second.opcode == RSP_COMP_ACK) meet_two_acks++;
+      if (both && first.txn_id == second.txn_id &&
+          ((first.opcode == RSP_COMP_ACK &&
+            second.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) ||
+           (second.opcode == RSP_COMP_ACK &&
+            first.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED})))
+        meet_ack_snoop++;
+      if (both && with_data && first.opcode == RSP_SNP_RESP && second.opcode == RSP_SNP_RESP &&
+          first.txn_id == second.txn_id && data.txn_id == first.txn_id)
+        meet_triple++;
+      if (rxrsp.flitv === 1'b1 && with_data && first.opcode == RSP_SNP_RESP &&
+          data.txn_id == first.txn_id)
+        meet_resp_data++;
+    end
+  end
+
+  // ===========================================================================
   // Port assertions
   // ===========================================================================
   property pend_before_valid(logic pend, logic valid);
