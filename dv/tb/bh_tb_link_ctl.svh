@@ -60,7 +60,7 @@ class bh_tb_link_ctl;
   // The slice sees the request drop one cycle late, so a credit in the first
   // DEACTIVATE cycle is still legal and is returned with the others
   function bit out_credit_ok();
-    return (out_state == LINK_RUN) || out_first_deact();
+    return (out_state == LINK_RUN) || (out_state == LINK_DEACTIVATE && out_deact_age <= 1);
   endfunction
 
   function bit out_first_deact();
