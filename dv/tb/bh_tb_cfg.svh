@@ -53,8 +53,8 @@ class bh_tb_cfg;
   bit          rxrsp1_on       = 1;
   int          rsp_skew        = -1;
   int          dmt_rate        = 2;
-  longint      stall_limit     = 20000;
-  int          bi_wait_bound   = 336;
+  longint      stall_limit     = 8000;
+  int          bi_wait_bound;
 
   // ---------------------------------------------------------------------------
   // Random knobs, drawn once per seed
@@ -92,6 +92,13 @@ class bh_tb_cfg;
     mem_lat_max == 60;
     mem_comp_split_pct  inside {[0 : 100]};
   }
+
+  // Back-invalidation entry wait: a miss can queue behind every request
+  // entry, and each turn of the BI_ENTRIES entries takes the life of a
+  // back-invalidation of a dirty victim. BI_WAKE covers the wake-up, the
+  // lookup again and the first snoop.
+  localparam int BI_LIFE_DIRTY = 80;
+  localparam int BI_WAKE       = 16;
 
   function new(int num_rnf, int sf_sets, int sf_ways, int sf_banks, int trackers,
                int bi_entries, int data_lines, int home_id, int snf_id);
@@ -139,6 +146,7 @@ class bh_tb_cfg;
     if ($value$plusargs("DMT_RATE=%d", value)) dmt_rate = value;
     if ($value$plusargs("STALL_LIMIT=%d", value)) stall_limit = value;
     if ($value$plusargs("BI_WAIT_BOUND=%d", value)) bi_wait_bound = value;
+    else bi_wait_bound = ((trackers + bi_entries - 1) / bi_entries) * BI_LIFE_DIRTY + BI_WAKE;
 
     if ($value$plusargs("ISSUE_PCT=%d", value)) issue_pct = value;
     if ($value$plusargs("CONTENDED_PCT=%d", value)) contended_pct = value;
