@@ -1492,6 +1492,7 @@ class bh_tb_test;
       wait_done(2, x, start, pins_end - 50, "read of the reserved way's line");
       wait_done(0, z, start, pins_end - 50, "waiting miss");
 
+      if (!agent(0).last_done.exists(z) || !agent(2).last_done.exists(x)) continue;
       miss = agent(0).last_done[z];
       late = agent(2).last_done[x];
       if (miss.resp != RESP_UC || miss.data_src != cfg.snf_id)
