@@ -1778,7 +1778,8 @@ class bh_tb_test;
   // 0 to 9 cycles after each RX link reaches RUN, while the slice is still
   // handing out its first credits. Each RX channel must see an LCRDV in the
   // partner's first DEACTIVATE cycle, which the partner counts and returns.
-  // Random traffic afterwards shows that no credit was lost.
+  // Random traffic with links going down afterwards shows that no credit was
+  // lost.
   // ===========================================================================
   localparam int LINK_BOUND = 2000;
 
@@ -1814,7 +1815,7 @@ class bh_tb_test;
         tb_error($sformatf("%s: no credit given in the partner's first DEACTIVATE cycle",
                            names[c]));
     end
-    run_random();
+    run_link_deact();
   endtask
 
   task automatic wait_stops(bh_tb_link_ctl ctl, int stops);
