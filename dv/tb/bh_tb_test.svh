@@ -1965,11 +1965,9 @@ class bh_tb_test;
       // cycles later, and the SnpResps one cycle after release_at
       bi_before  = env.sb.bi_snoops;
       release_at = cycle + 40;
-      agent(1).snoop_release[y] = release_at;
-      agent(2).snoop_release[y] = release_at + longint'(r % 3);
-      agent(3).snoop_release[y] = release_at + longint'(r % 3);
-      agent(2).snoop_channel[y] = 0;
-      agent(3).snoop_channel[y] = 1;
+      hold_snoop(1, y, release_at, -1);
+      hold_snoop(2, y, release_at + longint'(r % 3), 0);
+      hold_snoop(3, y, release_at + longint'(r % 3), 1);
       env.schedule(cycle + 2, 4, REQ_READ_SHARED, env.set_line(set, 40));
       wait_quiet("back-invalidation of the shared line");
       expect_back_invalidation(bi_before, "three holders");
@@ -1977,8 +1975,7 @@ class bh_tb_test;
         if (agent(node).state_of(y) != CS_I)
           tb_error($sformatf("RN-F %0d still holds %h in %s", node, y,
                              state_name(agent(node).state_of(y))));
-        agent(node).snoop_release.delete(y);
-        agent(node).snoop_channel.delete(y);
+        free_snoop(node, y);
       end
     end
     $display("SNOOP_MEETS three %0d, response and data %0d", meet_triple, meet_resp_data);
@@ -2009,8 +2006,8 @@ class bh_tb_test;
       release_at = cycle + 200;
       hold_comp_ack(1, first, release_at);
       hold_comp_ack(2, second, release_at);
-      agent(1).comp_ack_channel[first]  = channel;
-      agent(2).comp_ack_channel[second] = 1 - channel;
+      steer_comp_ack(1, first, channel);
+      steer_comp_ack(2, second, 1 - channel);
       agent(1).request(REQ_READ_SHARED, first);
       agent(2).request(REQ_READ_SHARED, second);
       wait_quiet("two held CompAcks");
@@ -2020,14 +2017,12 @@ class bh_tb_test;
       agent(3).request(REQ_READ_UNIQUE, shared);
       wait_quiet("owner read");
       release_at = cycle + 120;
-      agent(3).snoop_release[shared] = release_at;
-      agent(3).snoop_channel[shared] = channel;
+      hold_snoop(3, shared, release_at, channel);
       hold_comp_ack(4, shared, release_at);
-      agent(4).comp_ack_channel[shared] = 1 - channel;
+      steer_comp_ack(4, shared, 1 - channel);
       agent(4).request((r % 4 < 2) ? REQ_READ_SHARED : REQ_READ_UNIQUE, shared);
       wait_quiet("DCT read with a held CompAck");
-      agent(3).snoop_release.delete(shared);
-      agent(3).snoop_channel.delete(shared);
+      free_snoop(3, shared);
     end
     $display("COMPACK_MEETS two CompAcks %0d, CompAck with its snoop response %0d", meet_two_acks,
              meet_ack_snoop);
@@ -2035,5 +2030,26 @@ class bh_tb_test;
     if (meet_ack_snoop == 0)
       tb_error("a CompAck never met the last snoop response of its entry in one cycle");
   endtask
+
+  // Snoop answers of a line held to a cycle and put on a channel (-1 either)
+  function void hold_snoop(int node, line_t line, longint unsigned release_at, int channel);
+    bh_tb_rnf_agent holder;
+    holder = agent(node);
+    holder.snoop_release[line] = release_at;
+    if (channel >= 0) holder.snoop_channel[line] = channel;
+  endfunction
+
+  function void free_snoop(int node, line_t line);
+    bh_tb_rnf_agent holder;
+    holder = agent(node);
+    holder.snoop_release.delete(line);
+    holder.snoop_channel.delete(line);
+  endfunction
+
+  function void steer_comp_ack(int node, line_t line, int channel);
+    bh_tb_rnf_agent holder;
+    holder = agent(node);
+    holder.comp_ack_channel[line] = channel;
+  endfunction
 
 endclass
