@@ -15,9 +15,10 @@ class bh_tb_req_link;
   bh_tb_rnf_agent                     by_node[int];
 
   // RSP flits waiting for a channel, oldest first, with the channel a test
-  // asks for (-1 for either)
+  // asks for (-1 for either) and the cycle the flit reaches the link
   rsp_flit_t                          rsp_wait[$];
   int                                 rsp_want[$];
+  longint unsigned                    rsp_ready[$];
   int                                 rsp_starved;
   longint                             rsp_sent[2];
   longint                             rsp_both_cycles;
@@ -70,7 +71,7 @@ class bh_tb_req_link;
     txsnp.depth     = cfg.pick_depth();
     rxdat.starve_limit = 64;
 
-    // The RSP gap is drawn once per cycle for both channels in dispatch_rsp
+    // RSP gaps are arrival delays drawn per flit in send_rsp
     rxrsp.gap_pct  = 0;
     rxrsp1.gap_pct = 0;
     rxrsp1.enabled = cfg.rxrsp1_on;
@@ -82,6 +83,7 @@ class bh_tb_req_link;
     rsp_starved     = 0;
     rsp_wait.delete();
     rsp_want.delete();
+    rsp_ready.delete();
     window_sent.delete();
     ctl.reset();
     ctl.hold_stop = !cfg.rxrsp1_on;
@@ -104,6 +106,8 @@ class bh_tb_req_link;
   function void send_rsp(rsp_flit_t flit, int channel = -1);
     rsp_wait.push_back(flit);
     rsp_want.push_back(cfg.rxrsp1_on ? channel : 0);
+    if ($urandom_range(99) < cfg.link_gap_pct) rsp_ready.push_back(cycle + $urandom_range(3, 1));
+    else rsp_ready.push_back(cycle);
   endfunction
 
   function void send_dat(dat_flit_t flit);
@@ -219,7 +223,8 @@ class bh_tb_req_link;
   // ---------------------------------------------------------------------------
   // RSP channel choice
   // ---------------------------------------------------------------------------
-  // Work-conserving: a waiting flit takes any channel that holds a credit.
+  // Work-conserving: a flit that has reached the link takes any channel that
+  // holds a credit.
   // Each node sends at most one RSP flit per cycle over both channels. When
   // both channels are free, RSP_SKEW percent of flits take RXRSP0, or half
   // of them without a skew.
@@ -251,7 +256,6 @@ class bh_tb_req_link;
       rsp_starved = 0;
     end
     if (!ctl.out_run() || rsp_wait.size() == 0) return;
-    if ($urandom_range(99) < cfg.link_gap_pct) return;
 
     k = 0;
     while (k < rsp_wait.size() && (free[0] || free[1])) begin
@@ -259,7 +263,10 @@ class bh_tb_req_link;
       int channel;
       node    = int'(rsp_wait[k].src_id);
       channel = rsp_want[k];
-      if (node_used.exists(node)) begin
+      // A node's flits leave in order, so one that has not reached the link
+      // holds the later ones back
+      if (node_used.exists(node) || rsp_ready[k] > cycle) begin
+        node_used[node] = 1;
         k++;
         continue;
       end
@@ -268,6 +275,7 @@ class bh_tb_req_link;
         else channel = free[0] ? 0 : 1;
       end
       if (!free[channel]) begin
+        node_used[node] = 1;
         k++;
         continue;
       end
@@ -278,6 +286,7 @@ class bh_tb_req_link;
       node_used[node] = 1;
       rsp_wait.delete(k);
       rsp_want.delete(k);
+      rsp_ready.delete(k);
     end
     if (rxrsp.queue.size() > 0 && rxrsp1.queue.size() > 0) rsp_both_cycles++;
   endfunction
