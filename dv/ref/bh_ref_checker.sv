@@ -116,9 +116,9 @@ module bh_ref_checker
   localparam int RX_RSP1  = 5;
   localparam longint CLEAR_CYCLES = longint'(SF_SETS) / longint'(SF_BANKS);
   localparam longint FIRST_CREDIT = 16;
-  // Cycles after the partner's first DEACTIVATE cycle in which an LCRDV is
-  // still legal. The slice samples the request low in that cycle and its
-  // LCRDV comes from a flop, so only that cycle's credit may follow.
+  // An LCRDV is legal in the partner's first cycle with LINKACTIVEREQ low,
+  // because it leaves a flop loaded before the slice saw the drop, and in no
+  // later cycle
   localparam int CREDIT_STOP = 0;
 
   bh_ref_home home = new(NUM_RNF, TRACKERS, BI_ENTRIES);
