@@ -48,6 +48,15 @@ class bh_tb_cfg;
   bit          saturation      = 0;
 
   // ---------------------------------------------------------------------------
+  // Response channels and partner rates
+  // ---------------------------------------------------------------------------
+  bit          rxrsp1_on       = 1;
+  int          rsp_skew        = -1;
+  int          dmt_rate        = 2;
+  longint      stall_limit     = 8000;
+  int          bi_wait_bound;
+
+  // ---------------------------------------------------------------------------
   // Random knobs, drawn once per seed
   // ---------------------------------------------------------------------------
   rand int unsigned issue_pct;
@@ -83,6 +92,13 @@ class bh_tb_cfg;
     mem_lat_max == 60;
     mem_comp_split_pct  inside {[0 : 100]};
   }
+
+  // Back-invalidation entry wait: a miss can queue behind every request
+  // entry, and each turn of the BI_ENTRIES entries takes the life of a
+  // back-invalidation of a dirty victim. BI_WAKE covers the wake-up, the
+  // lookup again and the first snoop.
+  localparam int BI_LIFE_DIRTY = 80;
+  localparam int BI_WAKE       = 16;
 
   function new(int num_rnf, int sf_sets, int sf_ways, int sf_banks, int trackers,
                int bi_entries, int data_lines, int home_id, int snf_id);
@@ -125,6 +141,12 @@ class bh_tb_cfg;
     if ($value$plusargs("ALL_OPS=%d", value)) all_ops = value != 0;
     if ($value$plusargs("EXTRA_OPS_PCT=%d", value)) extra_ops_pct = value;
     if ($value$plusargs("ATOMICS_PCT=%d", value)) atomics_pct = value;
+    if ($value$plusargs("RXRSP1=%d", value)) rxrsp1_on = value != 0;
+    if ($value$plusargs("RSP_SKEW=%d", value)) rsp_skew = value;
+    if ($value$plusargs("DMT_RATE=%d", value)) dmt_rate = value;
+    if ($value$plusargs("STALL_LIMIT=%d", value)) stall_limit = value;
+    if ($value$plusargs("BI_WAIT_BOUND=%d", value)) bi_wait_bound = value;
+    else bi_wait_bound = ((trackers + bi_entries - 1) / bi_entries) * BI_LIFE_DIRTY + BI_WAKE;
 
     if ($value$plusargs("ISSUE_PCT=%d", value)) issue_pct = value;
     if ($value$plusargs("CONTENDED_PCT=%d", value)) contended_pct = value;
@@ -153,6 +175,16 @@ class bh_tb_cfg;
     if (num_agents > num_rnf) num_agents = num_rnf;
   endfunction
 
+  // CTRL with the enables of this run and both TX links up
+  function logic [31:0] ctrl_value();
+    logic [31:0] ctrl;
+    ctrl                 = '0;
+    ctrl[CTRL_DMT_EN]    = dmt_en;
+    ctrl[CTRL_DCT_EN]    = dct_en;
+    ctrl[CTRL_RXRSP1_EN] = rxrsp1_on;
+    return ctrl;
+  endfunction
+
   // Buffer depth of one testbench RX channel
   function int pick_depth();
     int roll;
@@ -173,6 +205,8 @@ class bh_tb_cfg;
     tb_info($sformatf("cfg mem latency %0d..%0d hold=%0d%% split=%0d%% derr=%0d%% nderr=%0d%% dmt=%0d dct=%0d",
                       mem_lat_min, mem_lat_max, mem_credit_hold_pct, mem_comp_split_pct,
                       mem_derr_pct, mem_nderr_pct, dmt_en, dct_en));
+    tb_info($sformatf("cfg rxrsp1=%0d skew=%0d dmt rate=%0d flits per cycle", rxrsp1_on, rsp_skew,
+                      dmt_rate));
   endfunction
 
 endclass
