@@ -93,11 +93,13 @@ class bh_tb_cfg;
     mem_comp_split_pct  inside {[0 : 100]};
   }
 
-  // Back-invalidation entry wait: a miss can queue behind every request
-  // entry, and each turn of the BI_ENTRIES entries takes the life of a
-  // back-invalidation of a dirty victim. BI_WAKE covers the wake-up, the
-  // lookup again and the first snoop.
+  // Back-invalidation entry wait, the bound of specification section 5.10:
+  // ceil(TRACKERS / BI_ENTRIES) lives of a dirty back-invalidation plus one
+  // wake-to-decision time per request entry. BI_WAKE covers the cycles from
+  // the RXREQ send to the decision and from the start to the first snoop,
+  // which the test measures and the specification does not.
   localparam int BI_LIFE_DIRTY = 80;
+  localparam int BI_WAKE_DECIDE = 8;
   localparam int BI_WAKE       = 16;
 
   function new(int num_rnf, int sf_sets, int sf_ways, int sf_banks, int trackers,
@@ -146,7 +148,9 @@ class bh_tb_cfg;
     if ($value$plusargs("DMT_RATE=%d", value)) dmt_rate = value;
     if ($value$plusargs("STALL_LIMIT=%d", value)) stall_limit = value;
     if ($value$plusargs("BI_WAIT_BOUND=%d", value)) bi_wait_bound = value;
-    else bi_wait_bound = ((trackers + bi_entries - 1) / bi_entries) * BI_LIFE_DIRTY + BI_WAKE;
+    else
+      bi_wait_bound = ((trackers + bi_entries - 1) / bi_entries) * BI_LIFE_DIRTY
+          + trackers * BI_WAKE_DECIDE + BI_WAKE;
 
     if ($value$plusargs("ISSUE_PCT=%d", value)) issue_pct = value;
     if ($value$plusargs("CONTENDED_PCT=%d", value)) contended_pct = value;
