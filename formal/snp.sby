@@ -3,7 +3,8 @@
 # =============================================================================
 # Three RN-Fs, so that one job can take three answers in one cycle (both RSP
 # channels and RXDAT), and two response contexts (IDX_W 1). Bounded at 14
-# cycles: neither k-induction nor PDR closed on the context and queue state.
+# cycles, because PDR did not close on the context and queue state. With four
+# contexts the same check reached only 8 cycles in the time a run may take.
 
 [tasks]
 bmc
