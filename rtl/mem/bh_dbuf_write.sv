@@ -286,7 +286,8 @@ module bh_dbuf_write
       ram_wr_en     <= (hit && (write_mask != '0)) || alu_take;
       wd_valid      <= wr_last;
       rd_done_valid <= rd_last;
-      err_valid     <= (takes_flit && !lookup_hit) || (hit && check_error);
+      // An unknown snoop data flit is logged by the snoop engine alone
+      err_valid     <= (takes_flit && !lookup_hit && !is_snoop_data) || (hit && check_error);
     end
   end
 

@@ -1364,8 +1364,11 @@ module tb_mem;
     expect_err(ERR_UNKNOWN_DBID, 7'd4, '0);
     send_rxdat(flit, 1'b0);
     // Out of the entry range
-    flit = make_flit(DAT_SNP_RESP_DATA, 5, ENTRIES + 3, 0, '1, random_data());
+    flit = make_flit(DAT_NON_COPY_BACK_WR_DATA, 5, ENTRIES + 3, 0, '1, random_data());
     expect_err(ERR_UNKNOWN_DBID, 7'd5, '0);
+    send_rxdat(flit, 1'b0);
+    // Unknown snoop data is the snoop engine's event, so none is logged here
+    flit = make_flit(DAT_SNP_RESP_DATA, 5, ENTRIES + 3, 0, '1, random_data());
     send_rxdat(flit, 1'b0);
     // Memory data for an entry with no line
     flit = make_flit(DAT_COMP_DATA, int'(SNF_ID), 7, 1, '1, random_data());
