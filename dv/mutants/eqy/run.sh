@@ -23,8 +23,11 @@ for id in "$@"; do
   OLD="$old" NEW="$new" LINE="$line" python3 -c '
 import os, sys
 lines = open(sys.argv[1]).readlines()
-index = int(os.environ["LINE"]) - 1
-lines[index] = lines[index].replace(os.environ["OLD"], os.environ["NEW"], 1)
+# The line is found by its text nearest its drawn number, as the mutant runner does
+places = [n for n, text in enumerate(lines) if text.rstrip("\n") == os.environ["OLD"]]
+if places:
+    index = min(places, key=lambda n: abs(n + 1 - int(os.environ["LINE"])))
+    lines[index] = os.environ["NEW"] + "\n"
 sys.stdout.writelines(lines)' "$file" >"$work/$file"
   if cmp -s "$file" "$work/$file"; then
     echo "FAIL $id: fault not applied"
