@@ -802,8 +802,10 @@ class bh_tb_rnf_agent;
       if ((txn.data & checked) != (old_line & checked))
         tb_error($sformatf("%s: old value\n  seen     %h\n  expected %h", txn.describe(),
                            txn.data & lane_bits, old_line & lane_bits));
-      if (txn.resp_err == RESP_ERR_OK && txn.poison != '0)
-        tb_error($sformatf("%s: poisoned old value with RespErr OK", txn.describe()));
+      // A line stored with Poison returns it with RespErr OK, so poison is an
+      // error only where no memory error was injected
+      if (txn.poison != '0 && !errors_on)
+        tb_error($sformatf("%s: poisoned old value", txn.describe()));
     end
 
     if (txn.resp_err != RESP_ERR_NDERR) begin
