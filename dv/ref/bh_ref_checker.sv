@@ -123,6 +123,9 @@ module bh_ref_checker
 
   bh_ref_home home = new(NUM_RNF, TRACKERS, BI_ENTRIES);
   bit         drained;
+  bit         rsp_fixed;
+  int         n_rsp_both;
+  int         n_rsp1_first;
 
   // Flits of one cycle, in the order the model takes them
   msg_queue_t events;
@@ -141,6 +144,7 @@ module bh_ref_checker
       if ($test$plusargs(groups[g]) || $test$plusargs("REF_OFF")) home.enabled[g] = 0;
     end
     home.trace = $test$plusargs("REF_TRACE");
+    rsp_fixed  = $test$plusargs("REF_RSP_FIXED");
   end
 
   // Called by the testbench at the end of a test
@@ -213,6 +217,7 @@ module bh_ref_checker
       req_flit_t rx_req_f;
       rsp_flit_t rx_rsp;
       rsp_flit_t rx_rsp1;
+      bit        rsp1_first;
       dat_flit_t rx_dat;
       rsp_flit_t rx_mrsp;
       dat_flit_t rx_mdat;
@@ -457,15 +462,16 @@ module bh_ref_checker
           m.dat = rx_mdat;
           events.push_back(m);
         end
-        if (rx_ok[1]) begin
-          m     = event_of(CH_RXRSP);
-          m.rsp = rx_rsp;
-          events.push_back(m);
-        end
-        if (rx_ok[RX_RSP1]) begin
-          m     = event_of(CH_RXRSP);
-          m.rsp = rx_rsp1;
-          events.push_back(m);
+        // RSP channels in a drawn order, since none holds between them
+        rsp1_first = !rsp_fixed && rx_ok[1] && rx_ok[RX_RSP1] && $urandom_range(1) == 1;
+        if (rx_ok[1] && rx_ok[RX_RSP1]) n_rsp_both++;
+        if (rsp1_first) n_rsp1_first++;
+        for (int k = 0; k < 2; k++) begin
+          if (((k == 0) != rsp1_first) ? rx_ok[1] : rx_ok[RX_RSP1]) begin
+            m     = event_of(CH_RXRSP);
+            m.rsp = ((k == 0) != rsp1_first) ? rx_rsp : rx_rsp1;
+            events.push_back(m);
+          end
         end
         if (rx_ok[2]) begin
           m     = event_of(CH_RXDAT);
@@ -505,6 +511,8 @@ module bh_ref_checker
              $sformatf(
                  "rejected %0d, completed %0d, back-invalidations %0d, notes %0d, errors %0d",
                  home.n_rejected, home.n_done, home.n_back_inval, home.n_notes, home.n_errors));
+    $display("REF_CHECKER RSP order: RXRSP1 first in %0d of %0d cycles with a flit on both",
+             n_rsp1_first, n_rsp_both);
   end
 
 endmodule
