@@ -86,26 +86,22 @@ endfunction
 // Poison of the new line, from the poison of the old line and of the operand.
 // Every result is built on the old granule except that of an 8-byte
 // AtomicSwap, which takes the operand poison alone.
-function automatic granule_t alu_poison(input req_flit_t rq, input line_data_t old_line,
-                                        input line_data_t operand, input granule_t old_poison,
+function automatic granule_t alu_poison(input req_flit_t rq, input granule_t old_poison,
                                         input granule_t operand_poison);
   int       offset = int'(rq.addr[LINE_OFFSET_W-1:0]);
   int       bytes = 1 << rq.size;
   granule_t poison = old_poison;
 
-  // Compare value always, swap value when it is taken
+  // A compare result depends on the whole comparison and on the swap value,
+  // so poison on the old compare window or anywhere in the operand reaches
+  // every result granule
   if (rq.opcode == REQ_ATOMIC_COMPARE) begin
     int half = bytes / 2;
     int base = offset & ~(bytes - 1);
-    int swap = (offset == base) ? base + half : base;
-    bit equal = 1;
-    for (int i = 0; i < half; i++) begin
-      if (old_line[(offset+i)*8+:8] != operand[(offset+i)*8+:8]) equal = 0;
-    end
-    for (int i = 0; i < half; i++) begin
-      if (operand_poison[(offset+i)/8] || (equal && operand_poison[(swap+i)/8]))
-        poison[(offset+i)/8] = 1'b1;
-    end
+    bit tainted = 0;
+    for (int i = 0; i < bytes; i++) if (operand_poison[(base+i)/8]) tainted = 1;
+    for (int i = 0; i < half; i++) if (old_poison[(offset+i)/8]) tainted = 1;
+    for (int i = 0; i < half; i++) if (tainted) poison[(offset+i)/8] = 1'b1;
     return poison;
   end
 

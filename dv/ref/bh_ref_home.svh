@@ -1164,10 +1164,10 @@ class bh_ref_home;
     alu_apply(ctx.req.f, old_e.data, ctx.wdata.data, new_line, lanes);
     new_e.data       = new_line;
     new_e.known      = old_e.known;
-    new_e.poison_min = alu_poison(ctx.req.f, old_e.data, ctx.wdata.data, old_e.poison_min,
+    new_e.poison_min = alu_poison(ctx.req.f, old_e.poison_min,
                                   ctx.wdata.poison & granules_of(ctx.wdata.be));
-    new_e.poison_max = alu_poison(ctx.req.f, old_e.data, ctx.wdata.data,
-                                  old_e.poison_max | ctx.wdata.poison, ctx.wdata.poison);
+    new_e.poison_max = alu_poison(ctx.req.f, old_e.poison_max | ctx.wdata.poison,
+                                  ctx.wdata.poison);
     new_e.err        = old_e.err;
     new_e.ready      = 1;
   endfunction

@@ -302,12 +302,14 @@ package bh_ref_pkg;
 
     function string text();
       return $sformatf(
-          "req#%0d op=0x%02h R=%0d T=%0d line=0x%012h qos=%0d ar=%0d excl=%0d",
+          "req#%0d op=0x%02h R=%0d T=%0d line=0x%012h off=0x%02h size=%0d qos=%0d ar=%0d excl=%0d",
           serial,
           f.opcode,
           f.src_id,
           f.txn_id,
           line,
+          f.addr[LINE_OFFSET_W-1:0],
+          f.size,
           f.qos,
           f.allow_retry,
           f.excl
