@@ -44,6 +44,7 @@ class bh_tb_cfg;
   bit          all_ops         = 0;
   int          extra_ops_pct   = 30;
   int          atomics_pct     = 0;
+  int          atomic_poison_pct = 0;
   bit          mem_derr_no_poison = 0;
   bit          saturation      = 0;
 
@@ -143,6 +144,7 @@ class bh_tb_cfg;
     if ($value$plusargs("ALL_OPS=%d", value)) all_ops = value != 0;
     if ($value$plusargs("EXTRA_OPS_PCT=%d", value)) extra_ops_pct = value;
     if ($value$plusargs("ATOMICS_PCT=%d", value)) atomics_pct = value;
+    if ($value$plusargs("ATOMIC_POISON_PCT=%d", value)) atomic_poison_pct = value;
     if ($value$plusargs("RXRSP1=%d", value)) rxrsp1_on = value != 0;
     if ($value$plusargs("RSP_SKEW=%d", value)) rsp_skew = value;
     if ($value$plusargs("DMT_RATE=%d", value)) dmt_rate = value;
@@ -199,6 +201,11 @@ class bh_tb_cfg;
     return MAX_LCRD;
   endfunction
 
+  // Poison can reach a requester only from a memory error or a poisoned operand
+  function bit poison_possible();
+    return mem_derr_pct + mem_nderr_pct > 0 || atomic_poison_pct > 0;
+  endfunction
+
   function void print();
     tb_info($sformatf("cfg test=%s rnf=%0d sets=%0d trackers=%0d agents=%0d io=%0d txns=%0d",
                       test_name, num_rnf, sf_sets, trackers, num_agents, use_io,
@@ -211,6 +218,8 @@ class bh_tb_cfg;
                       mem_derr_pct, mem_nderr_pct, dmt_en, dct_en));
     tb_info($sformatf("cfg rxrsp1=%0d skew=%0d dmt rate=%0d flits per cycle", rxrsp1_on, rsp_skew,
                       dmt_rate));
+    if (atomic_poison_pct > 0)
+      tb_info($sformatf("cfg atomic operands poisoned=%0d%%", atomic_poison_pct));
   endfunction
 
 endclass

@@ -624,8 +624,9 @@ class bh_tb_rnf_agent;
     check_dbid(txn, int'(flit.dbid));
     check_resp_err(txn, flit.resp_err);
     if (is_atomic(txn.opcode)) begin
+      txn.write_poison = operand_poison(txn.write_mask);
       send_line(DAT_NON_COPY_BACK_WR_DATA, int'(flit.src_id), int'(flit.dbid), txn.flit.qos, 0,
-                0, RESP_I, RESP_I, txn.write_data, txn.write_mask, '0, 0);
+                0, RESP_I, RESP_I, txn.write_data, txn.write_mask, txn.write_poison, 0);
       txn.data_sent = 1;
       return;
     end
@@ -791,7 +792,8 @@ class bh_tb_rnf_agent;
     if (txn.resp != RESP_I)
       tb_error($sformatf("%s: answer Resp %0d, expected I", txn.describe(), txn.resp));
     if (txn.resp_err != RESP_ERR_OK &&
-        !(errors_on && txn.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}))
+        !(errors_on && txn.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR}) &&
+        !(txn.write_poison != '0 && txn.resp_err == RESP_ERR_DERR))
       tb_error($sformatf("%s: answer RespErr %0d", txn.describe(), txn.resp_err));
 
     old_line = sb.value(txn.line);
@@ -804,7 +806,7 @@ class bh_tb_rnf_agent;
                            txn.data & lane_bits, old_line & lane_bits));
       // A line stored with Poison returns it with RespErr OK, so poison is an
       // error only where no memory error was injected
-      if (txn.poison != '0 && !errors_on)
+      if (txn.poison != '0 && !cfg.poison_possible())
         tb_error($sformatf("%s: poisoned old value", txn.describe()));
     end
 
@@ -843,7 +845,7 @@ class bh_tb_rnf_agent;
         tb_error($sformatf("%s: exclusive read forwarded by node %0d", txn.describe(),
                            txn.data_src));
     end
-    if (txn.poison != '0 && (cfg.mem_derr_pct + cfg.mem_nderr_pct) == 0)
+    if (txn.poison != '0 && !cfg.poison_possible())
       tb_error($sformatf("%s: poisoned data", txn.describe()));
 
     // Data against the last write serialized before the read
@@ -997,6 +999,17 @@ class bh_tb_rnf_agent;
       set_state(line, CS_UDP);
     else set_state(line, CS_UD);
     return 1;
+  endfunction
+
+  // One operand granule poisoned, for a share of the atomics
+  function line_poison_t operand_poison(line_mask_t mask);
+    int granules[$];
+    line_poison_t poison;
+    poison = '0;
+    if (cfg.atomic_poison_pct == 0 || $urandom_range(99) >= cfg.atomic_poison_pct) return poison;
+    for (int g = 0; g < GRANULES; g++) if (mask[g*8+:8] != '0) granules.push_back(g);
+    poison[granules[$urandom_range(granules.size() - 1)]] = 1'b1;
+    return poison;
   endfunction
 
   // Granules fully rewritten by a store lose their poison

@@ -30,6 +30,7 @@ class bh_tb_txn;
   // Writes, exclusives and bad requests
   line_data_t              write_data;
   line_mask_t              write_mask;
+  line_poison_t            write_poison = '0;
   bit                      data_sent;
   bit                      comp_seen;
   logic [RESP_W-1:0]       comp_resp;
