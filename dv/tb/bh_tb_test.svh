@@ -221,6 +221,7 @@ class bh_tb_test;
       "bi_wait":           run_bi_wait();
       "snoop_triple":      run_snoop_triple();
       "compack_pairs":     run_compack_pairs();
+      "clean_shared_sd":   run_clean_shared_sd();
       default:             tb_error($sformatf("unknown test %s", cfg.test_name));
     endcase
 
@@ -1189,6 +1190,44 @@ class bh_tb_test;
                            agent(2).comp_ack_at, agent(1).fwded_sent_at));
     end
     agent(1).fwded_delay = 0;
+  endtask
+
+  // CleanShared snoops an owner in SD, which answers SC_PD. The owner is
+  // cleared, so a later ReadClean goes to memory. Every other round the SC
+  // sharer evicts first and leaves the owner as the only holder.
+  task automatic run_clean_shared_sd();
+    int rounds;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
+    for (int r = 0; r < rounds; r++) begin
+      line_t    line;
+      bh_tb_txn txn;
+      line = line_t'('hD_0000 + r);
+      agent(1).request(REQ_READ_UNIQUE, line);
+      wait_quiet("owner read");
+      void'(agent(1).try_store(line, r % 4 < 2));
+      agent(2).request(REQ_READ_CLEAN, line);
+      wait_quiet("forwarded ReadClean");
+      if (agent(1).state_of(line) != CS_SD)
+        tb_error($sformatf("%h: owner holds %s, expected SD", line,
+                           state_name(agent(1).state_of(line))));
+      if (r % 2 == 0) begin
+        agent(2).request(REQ_EVICT, line);
+        wait_quiet("sharer Evict");
+      end
+
+      agent(3).request(REQ_CLEAN_SHARED, line);
+      wait_quiet("CleanShared");
+      if (agent(1).state_of(line) != CS_SC)
+        tb_error($sformatf("%h: CleanShared left the owner in %s, expected SC", line,
+                           state_name(agent(1).state_of(line))));
+
+      agent(4).request(REQ_READ_CLEAN, line);
+      wait_quiet("reader");
+      txn = agent(4).last_done[line];
+      if (txn.data_src == 1)
+        tb_error($sformatf("%s: data forwarded by RN-F 1, which holds SC and owns nothing",
+                           txn.describe()));
+    end
   endtask
 
   // MakeUnique while a peer holds UD, alone or crossing the peer's WriteBack
