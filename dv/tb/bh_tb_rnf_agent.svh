@@ -805,7 +805,7 @@ class bh_tb_rnf_agent;
         tb_error($sformatf("%s: old value\n  seen     %h\n  expected %h", txn.describe(),
                            txn.data & lane_bits, old_line & lane_bits));
       // A line stored with Poison returns it with RespErr OK, so poison is an
-      // error only where no memory error was injected
+      // error only in a run that can store none
       if (txn.poison != '0 && !cfg.poison_possible())
         tb_error($sformatf("%s: poisoned old value", txn.describe()));
     end
