@@ -8,6 +8,7 @@ include tools/pnr.mk
 -include model/model.mk
 include formal/formal.mk
 include dv/cov/cov.mk
+include dv/soak/soak.mk
 
 BUILD       ?= build
 RTL_F       := rtl/bh_hnf.f
@@ -68,4 +69,4 @@ mutants:
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-ci: lint test elab formal mutants
+ci: lint test elab coverage formal mutants

@@ -33,8 +33,13 @@ The tests below fail and stay in the suite.
        no snoop and for SnpUnique.
      - The tracker keeps the owner when the SD holder answers
        SnpRespData_SC_PD, against the CleanShared row of section 5.4 (owner in
-       SD cleared). The same fault stops top_rand_reduced_all_ops under
-       Verilator (make coverage).
+       SD cleared).
+   * - top_rand_reduced_all_ops
+     - Passes in the simulator of make test. Under Verilator (make coverage)
+       the reference home stops at cycle 18,700 on a ReadOnce from RN-F 2 that
+       the slice answers with SnpOnce to RN-F 1, where no owner is left.
+     - The same fault as trk_clean_shared_sd: an earlier CleanShared from
+       RN-F 6 turned RN-F 1 from SD to SC and the filter kept RN-F 1 as owner.
 
 3 Missed targets
 ================

@@ -56,6 +56,61 @@ def read_waivers(waiver_file):
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
+def read_cover_waivers(waiver_file):
+    waivers = []
+    for number, line in enumerate(Path(waiver_file).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split(None, 1)
+        if len(fields) < 2 or len(fields[1].strip()) < 10:
+            raise SystemExit(f"FAIL {waiver_file}:{number}: cover waiver has no reason")
+        waivers.append({"pattern": re.compile(fields[0]), "reason": fields[1].strip(),
+                        "used": 0, "where": f"{waiver_file}:{number}"})
+    return waivers
+
+
+# Bins of the test plan's cover groups: each is hit or waived with a reason
+def report_cover_points(data_file, waiver_file, listing):
+    bins = defaultdict(int)
+    for fields, count in read_points(data_file):
+        if fields.get("t") == "covergroup":
+            bins[fields["h"]] += count
+    if not bins:
+        print("FAIL no cover group bins reported")
+        return 1
+    waivers = read_cover_waivers(waiver_file)
+    groups = defaultdict(lambda: [0, 0, 0])
+    status = 0
+    lines = []
+    for name, count in sorted(bins.items()):
+        group = name.split(".")[0]
+        groups[group][1] += 1
+        if count:
+            groups[group][0] += 1
+            lines.append(f"hit     {count:>8}  {name}")
+            continue
+        reason = next((w for w in waivers if w["pattern"].fullmatch(name)), None)
+        if reason:
+            reason["used"] += 1
+            groups[group][2] += 1
+            lines.append(f"waived  {0:>8}  {name}  ({reason['reason']})")
+        else:
+            lines.append(f"MISSED  {0:>8}  {name}")
+            print(f"FAIL cover point {name} not hit and not waived")
+            status = 1
+    print(f"{'cover group':<20} {'hit':>5} {'waived':>7} {'bins':>5}")
+    for group, (hit, total, waived_count) in sorted(groups.items()):
+        print(f"{group:<20} {hit:>5} {waived_count:>7} {total:>5}")
+    for waiver in waivers:
+        if not waiver["used"]:
+            print(f"FAIL {waiver['where']}: cover waiver matches no missed bin")
+            status = 1
+    if listing:
+        Path(listing).write_text("\n".join(lines) + "\n")
+        print(f"cover points listed in {listing}")
+    return status
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -66,6 +121,8 @@ def main():
     parser.add_argument("--units", required=True, help="units that must report")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--uncovered", help="write uncovered lines here")
+    parser.add_argument("--cover-waivers", help="cover point waivers; checks the cover groups")
+    parser.add_argument("--cover-list", help="write every cover bin here")
     parser.add_argument("data")
     args = parser.parse_args()
 
@@ -157,6 +214,8 @@ def main():
         status = 1
     else:
         print(f"PASS coverage lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+    if args.cover_waivers:
+        status |= report_cover_points(args.data, args.cover_waivers, args.cover_list)
     return status
 
 

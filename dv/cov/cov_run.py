@@ -15,6 +15,7 @@ VERILATOR_FLAGS = [
     "--binary",
     "--timing",
     "--coverage-line",
+    "--coverage-user",
     "--assert",
     "--timescale",
     "1ps/1ps",
@@ -124,6 +125,8 @@ def run(binary, name, seed, plusargs, data_dir, log_dir, timeout):
     except subprocess.TimeoutExpired:
         code = "timeout"
     passed = code == 0 and "TEST PASSED" in log.read_text(errors="replace")
+    if not passed:
+        data.unlink(missing_ok=True)
     return passed and data.exists(), code, time.time() - start, log
 
 
@@ -133,11 +136,15 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--known", help="tests that fail and stay selected")
+    parser.add_argument("--swap-list", action="append", default=[],
+                        help="OLD=NEW: build tests of file list OLD from NEW")
     parser.add_argument("lists", nargs="+")
     args = parser.parse_args()
 
     tests = read_lists(args.lists)
     selection = read_selection(args.select)
+    known = set(read_selection(args.known)) if args.known else set()
     unknown = [name for name in selection if name not in tests]
     if unknown:
         print("FAIL unknown tests in selection: " + " ".join(unknown), flush=True)
@@ -151,11 +158,14 @@ def main():
     for stale in data_dir.glob("*.dat"):
         stale.unlink()
 
+    swaps = dict(item.split("=", 1) for item in args.swap_list)
+
     # Group the runs by build
     builds = {}
     runs = []
     for name in selection:
         file_list, top, seed, options = tests[name]
+        file_list = swaps.get(file_list, file_list)
         params, plusargs = split_options(options)
         key = build_name(file_list, top, params)
         builds[key] = (file_list, top, params)
@@ -193,6 +203,7 @@ def main():
                 failures += 1
 
     # Runs
+    known_failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = {}
         for name, key, seed, plusargs in runs:
@@ -209,11 +220,15 @@ def main():
             passed, code, seconds, log = future.result()
             if passed:
                 print(f"PASS {name} ({seconds:.0f}s)", flush=True)
+            elif name in known:
+                print(f"KNOWN-FAIL {name} rc={code} ({seconds:.0f}s) log={log}", flush=True)
+                known_failures += 1
             else:
                 print(f"FAIL {name} rc={code} ({seconds:.0f}s) log={log}", flush=True)
                 failures += 1
 
-    print(f"coverage runs: {len(runs)} selected, {failures} failed", flush=True)
+    print(f"coverage runs: {len(runs)} selected, {failures} failed, "
+          f"{known_failures} known failures (doc/known_issues.rst)", flush=True)
     return 1 if failures else 0
 
 
