@@ -96,7 +96,8 @@ def build(build_dir, file_list, top, params, make_jobs, log):
     binary = build_dir / "Vsim"
     text = " ".join(command)
     command += ["-j", str(make_jobs)]
-    if binary.exists() and stamp.exists() and stamp.read_text() == text:
+    if binary.exists() and stamp.exists() and stamp.read_text() == text and \
+            not sources_changed(build_dir, binary):
         return True, 0.0
     start = time.time()
     with open(log, "w") as out:
@@ -104,6 +105,18 @@ def build(build_dir, file_list, top, params, make_jobs, log):
     if result.returncode == 0:
         stamp.write_text(text)
     return result.returncode == 0, time.time() - start
+
+
+# Sources that Verilator read for a build, from its dependency file
+def sources_changed(build_dir, binary):
+    deps = list(build_dir.glob("*__ver.d"))
+    if not deps:
+        return True
+    built = binary.stat().st_mtime
+    text = deps[0].read_text().replace("\\\n", " ")
+    inputs = text.split(":", 1)[1].split() if ":" in text else []
+    return any(not Path(name).exists() or Path(name).stat().st_mtime > built
+               for name in inputs)
 
 
 def run(binary, name, seed, plusargs, data_dir, log_dir, timeout):
