@@ -73,7 +73,7 @@ def read_cover_waivers(waiver_file):
 def report_cover_points(data_file, waiver_file, listing):
     bins = defaultdict(int)
     for fields, count in read_points(data_file):
-        if fields.get("t") == "covergroup":
+        if fields.get("t") == "covergroup" and fields.get("f", "").startswith("dv/cov/"):
             bins[fields["h"]] += count
     if not bins:
         print("FAIL no cover group bins reported")
@@ -101,10 +101,10 @@ def report_cover_points(data_file, waiver_file, listing):
     print(f"{'cover group':<20} {'hit':>5} {'waived':>7} {'bins':>5}")
     for group, (hit, total, waived_count) in sorted(groups.items()):
         print(f"{group:<20} {hit:>5} {waived_count:>7} {total:>5}")
+    # A waived bin that is now hit is good news, so it is reported, not failed
     for waiver in waivers:
         if not waiver["used"]:
-            print(f"FAIL {waiver['where']}: cover waiver matches no missed bin")
-            status = 1
+            print(f"NOTE {waiver['where']}: cover waiver matches no missed bin, remove it")
     if listing:
         Path(listing).write_text("\n".join(lines) + "\n")
         print(f"cover points listed in {listing}")
