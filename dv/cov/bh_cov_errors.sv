@@ -9,7 +9,7 @@ module bh_cov_errors
 ) (
     input logic                 clk,
     input logic                 rst_n,
-    input logic [SOURCES-1:0]   valid,
+    input logic [  SOURCES-1:0] valid,
     input logic [ERR_TYPES-1:0] type_mask[SOURCES]
 );
 

@@ -8,18 +8,18 @@ module bh_cov_points
     parameter int NUM_RNF  = FULL_NUM_RNF,
     parameter int TRACKERS = FULL_TRACKERS
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [  NODEID_W-1:0] node_id,
+    input logic                clk,
+    input logic                rst_n,
+    input logic [NODEID_W-1:0] node_id,
 
-    input logic                  rx_linkactivereq,
-    input logic                  rx_linkactiveack,
-    input logic                  tx_linkactivereq,
-    input logic                  tx_linkactiveack,
-    input logic                  mem_rx_linkactivereq,
-    input logic                  mem_rx_linkactiveack,
-    input logic                  mem_tx_linkactivereq,
-    input logic                  mem_tx_linkactiveack,
+    input logic rx_linkactivereq,
+    input logic rx_linkactiveack,
+    input logic tx_linkactivereq,
+    input logic tx_linkactiveack,
+    input logic mem_rx_linkactivereq,
+    input logic mem_rx_linkactiveack,
+    input logic mem_tx_linkactivereq,
+    input logic mem_tx_linkactiveack,
 
     input logic                  rxreq_flitv,
     input logic [REQ_FLIT_W-1:0] rxreq_flit,
@@ -43,12 +43,12 @@ module bh_cov_points
     input logic                  mem_rxdat_flitv,
     input logic [DAT_FLIT_W-1:0] mem_rxdat_flit,
 
-    input logic                    psel,
-    input logic                    penable,
-    input logic                    pwrite,
-    input logic [  APB_ADDR_W-1:0] paddr,
-    input logic [  APB_DATA_W-1:0] pwdata,
-    input logic                    pready
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic                  pready
 );
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
@@ -135,10 +135,7 @@ module bh_cov_points
       bins atomic_compare = {OP_ATOMIC_COMPARE};
     }
     cp_resp: coverpoint resp {
-      bins i = {RESP_I};
-      bins sc = {RESP_SC};
-      bins uc = {RESP_UC};
-      bins ud_pd = {RESP_UD_PD};
+      bins i = {RESP_I}; bins sc = {RESP_SC}; bins uc = {RESP_UC}; bins ud_pd = {RESP_UD_PD};
     }
     op_x_resp: cross cp_op, cp_resp;
   endgroup
@@ -170,7 +167,7 @@ module bh_cov_points
   // Snoop answers, one bin per cell of the RN-F snoop table: answer kind
   // (R SnpResp, D SnpRespData, P SnpRespDataPtl, F SnpRespFwded), Resp and
   // FwdState
-`define BH_COV_SNP(op, kind, resp, fwd) (((op) << 9) | ((kind) << 6) | ((resp) << 3) | (fwd))
+  `define BH_COV_SNP(op, kind, resp, fwd) (((op) << 9) | ((kind) << 6) | ((resp) << 3) | (fwd))
   localparam int ANS_RESP = 0;
   localparam int ANS_DATA = 1;
   localparam int ANS_PTL = 2;
@@ -316,10 +313,7 @@ module bh_cov_points
       bins mem_tx = {LINK_MEM_TX};
     }
     cp_state: coverpoint state {
-      bins stop = {0};
-      bins activate = {2};
-      bins run = {3};
-      bins deactivate = {1};
+      bins stop = {0}; bins activate = {2}; bins run = {3}; bins deactivate = {1};
     }
     cp_step: coverpoint step {
       bins stop_to_activate = {(0 << 2) | 2};
@@ -333,11 +327,7 @@ module bh_cov_points
 
   // Both requester RSP channels
   covergroup cg_rsp_channel with function sample (int channel, logic [RSP_OPCODE_W-1:0] opcode);
-    cp_channel: coverpoint channel {
-      bins rxrsp0 = {0};
-      bins rxrsp1 = {1};
-      bins both = {2};
-    }
+    cp_channel: coverpoint channel {bins rxrsp0 = {0}; bins rxrsp1 = {1}; bins both = {2};}
     cp_opcode: coverpoint opcode {
       bins snp_resp = {RSP_SNP_RESP};
       bins comp_ack = {RSP_COMP_ACK};
@@ -347,10 +337,7 @@ module bh_cov_points
   endgroup
 
   covergroup cg_rsp1_mode with function sample (bit enabled);
-    cp_enabled: coverpoint enabled {
-      bins off = {0};
-      bins on = {1};
-    }
+    cp_enabled: coverpoint enabled {bins off = {0}; bins on = {1};}
   endgroup
 
   cg_grant        grant_cov = new();
@@ -369,11 +356,11 @@ module bh_cov_points
   // Transaction context, rebuilt from the flits
   // ===========================================================================
   typedef struct {
-    int                   op;
-    line_t                line;
-    logic [QOS_W-1:0]     qos;
-    logic                 excl;
-    logic [LPID_W-1:0]    lpid;
+    int                op;
+    line_t             line;
+    logic [QOS_W-1:0]  qos;
+    logic              excl;
+    logic [LPID_W-1:0] lpid;
   } req_info_t;
 
   typedef struct {
@@ -393,20 +380,20 @@ module bh_cov_points
     bit    broken;
   } monitor_t;
 
-  req_info_t   requests    [int];
-  int          dbid_req    [int];
-  snoop_info_t snoops      [int];
-  int          fallback    [int];
-  int          write_backs [longint];
-  longint      wb_by_dbid  [int];
-  bit          known_ud    [longint];
-  bit          known_unique[longint];
-  monitor_t    monitors    [int];
-  int          owed_count  [int];
-  int          owed_qos    [int];
-  int          link_state  [4];
-  logic [SNP_OPCODE_W-1:0] snoop_opcode[int];
-  longint      cycle;
+  req_info_t                      requests    [int];
+  int                             dbid_req    [int];
+  snoop_info_t                    snoops      [int];
+  int                             fallback    [int];
+  int                             write_backs [longint];
+  longint                         wb_by_dbid  [int];
+  bit                             known_ud    [longint];
+  bit                             known_unique[longint];
+  monitor_t                       monitors    [int];
+  int                             owed_count  [int];
+  int                             owed_qos    [int];
+  int                             link_state  [4];
+  logic        [SNP_OPCODE_W-1:0] snoop_opcode[int];
+  longint                         cycle;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -434,8 +421,8 @@ module bh_cov_points
     if (!requests.exists(key)) return;
     r = requests[key];
     grant_cov.sample(r.op, resp);
-    if (resp == RESP_UD_PD) known_ud[line_key(key / 4096, r.line)] = 1;
-    if (resp == RESP_UC || resp == RESP_UD_PD) known_unique[line_key(key / 4096, r.line)] = 1;
+    if (resp == RESP_UD_PD) known_ud[line_key(key/4096, r.line)] = 1;
+    if (resp == RESP_UC || resp == RESP_UD_PD) known_unique[line_key(key/4096, r.line)] = 1;
   endfunction
 
   function automatic void note_resp_err(input int key, input logic [RESP_ERR_W-1:0] resp_err);
@@ -512,8 +499,10 @@ module bh_cov_points
             lp = int'(txrsp.tgt_id) * 2 + int'(r.lpid);
             if (r.op == OP_MAKE_UNIQUE) known_ud[line_key(int'(txrsp.tgt_id), r.line)] = 1;
             if (r.op == OP_CLEAN_UNIQUE && r.excl) begin
-              if (monitors.exists(lp) && monitors[lp].broken && txrsp.resp == RESP_SC &&
-                  txrsp.resp_err == RESP_ERR_OK)
+              if (monitors.exists(
+                      lp
+                  ) && monitors[lp].broken && txrsp.resp == RESP_SC &&
+                      txrsp.resp_err == RESP_ERR_OK)
                 corner_cov.sample(CORNER_EXCL_STORE_AFTER_WRITE);
               if (txrsp.resp_err == RESP_ERR_EXOK) corner_cov.sample(CORNER_EXCL_STORE_PASS);
               monitors[lp] = '{valid: txrsp.resp == RESP_SC, line: r.line, broken: 0};
@@ -597,40 +586,41 @@ module bh_cov_points
       snoop_info_t s;
       line_t       line;
       longint      wb;
-      line            = txsnp.addr[ADDR_W-1:6];
-      s.forwarding    = (txsnp.opcode == SNP_SHARED_FWD) || (txsnp.opcode == SNP_UNIQUE_FWD);
-      s.for_unique    = txsnp.opcode == SNP_UNIQUE_FWD;
-      s.requester     = int'(txsnp.fwd_nid);
+      line = txsnp.addr[ADDR_W-1:6];
+      s.forwarding = (txsnp.opcode == SNP_SHARED_FWD) || (txsnp.opcode == SNP_UNIQUE_FWD);
+      s.for_unique = txsnp.opcode == SNP_UNIQUE_FWD;
+      s.requester = int'(txsnp.fwd_nid);
       s.requester_txn = int'(txsnp.fwd_txn_id);
-      s.target        = int'(txsnp.tgt_id);
-      s.line          = line;
-      s.answered      = 0;
-      s.ack_cycle     = -1;
+      s.target = int'(txsnp.tgt_id);
+      s.line = line;
+      s.answered = 0;
+      s.ack_cycle = -1;
       snoops[snoop_key(txsnp.tgt_id, txsnp.txn_id)] = s;
       snoop_opcode[snoop_key(txsnp.tgt_id, txsnp.txn_id)] = txsnp.opcode;
 
       // Back-invalidation crossing a WriteBackFull from the same requester
       wb = line_key(int'(txsnp.tgt_id), line);
-      if (txsnp.opcode == SNP_CLEAN_INVALID && int'(txsnp.txn_id) >= TRACKERS &&
-          write_backs.exists(wb)) begin
-        corner_cov.sample(write_backs[wb] == 2 ? CORNER_BI_CROSS_WB_AFTER_DBID :
-                                                 CORNER_BI_CROSS_WB_BEFORE_DBID);
+      if (txsnp.opcode == SNP_CLEAN_INVALID && int'(txsnp.txn_id) >= TRACKERS && write_backs.exists(
+              wb
+          )) begin
+        corner_cov.sample(
+            write_backs[wb] == 2 ? CORNER_BI_CROSS_WB_AFTER_DBID : CORNER_BI_CROSS_WB_BEFORE_DBID);
       end
     end
   end
 
   // One answer from node, to the snoop of DBID dbid
-  function automatic void note_answer(input logic [NODEID_W-1:0] node,
-                                      input logic [TXNID_W-1:0] dbid, input int kind,
-                                      input logic [RESP_W-1:0] resp,
-                                      input logic [RESP_W-1:0] fwd_state);
+  function automatic void note_answer(
+      input logic [NODEID_W-1:0] node, input logic [TXNID_W-1:0] dbid, input int kind,
+      input logic [RESP_W-1:0] resp, input logic [RESP_W-1:0] fwd_state);
     int          key;
     snoop_info_t s;
     key = snoop_key(node, dbid);
     if (!snoops.exists(key) || snoops[key].answered) return;
     s = snoops[key];
-    snoop_cov.sample(`BH_COV_SNP(int'(snoop_opcode[key]), kind, int'(resp),
-                                 kind == ANS_FWD ? int'(fwd_state) : 0));
+    snoop_cov.sample(
+        `BH_COV_SNP(
+        int'(snoop_opcode[key]), kind, int'(resp), kind == ANS_FWD ? int'(fwd_state) : 0));
     if (!(kind == ANS_DATA && resp == RESP_UD)) known_ud.delete(line_key(int'(node), s.line));
     if (!(kind == ANS_DATA && resp == RESP_UD) && !(kind == ANS_RESP && resp == RESP_UC))
       known_unique.delete(line_key(int'(node), s.line));
@@ -693,8 +683,7 @@ module bh_cov_points
 
       if (rxdat_flitv) begin
         case (rxdat.opcode)
-          DAT_SNP_RESP_DATA:
-          note_answer(rxdat.src_id, rxdat.txn_id, ANS_DATA, rxdat.resp, RESP_I);
+          DAT_SNP_RESP_DATA: note_answer(rxdat.src_id, rxdat.txn_id, ANS_DATA, rxdat.resp, RESP_I);
           DAT_SNP_RESP_DATA_PTL:
           note_answer(rxdat.src_id, rxdat.txn_id, ANS_PTL, rxdat.resp, RESP_I);
           DAT_COPY_BACK_WR_DATA: begin
