@@ -10,6 +10,7 @@ include tools/gls.mk
 -include model/model.mk
 include formal/formal.mk
 include dv/cov/cov.mk
+include dv/soak/soak.mk
 
 BUILD       ?= build
 RTL_F       := rtl/bh_hnf.f
@@ -70,4 +71,4 @@ mutants:
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-ci: lint test elab formal mutants
+ci: lint test elab coverage formal mutants
