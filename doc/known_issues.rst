@@ -14,7 +14,7 @@ in dv/tests/known_failures.txt, so that make test reports them without failing.
 2 Failing tests
 ===============
 
-The test below fails and stays in the suite.
+The tests below fail and stay in the suite.
 
 .. list-table::
    :header-rows: 1
@@ -26,6 +26,15 @@ The test below fails and stays in the suite.
    * - top_accept_rate_full_filter
      - The acceptance target is missed with every filter way valid.
      - See section 3.
+   * - trk_clean_shared_sd
+     - After a CleanShared whose snoop finds the owner in SD, the filter still
+       names that RN-F as owner. A later ReadOnce snoops it and a ReadUnique
+       sends it SnpUniqueFwd, where section 5.3 of the specification asks for
+       no snoop and for SnpUnique.
+     - The tracker keeps the owner when the SD holder answers
+       SnpRespData_SC_PD, against the CleanShared row of section 5.4 (owner in
+       SD cleared). The same fault stops top_rand_reduced_all_ops under
+       Verilator (make coverage).
 
 3 Missed targets
 ================

@@ -495,6 +495,48 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // CleanShared of an SD owner clears the owner, so later reads see none
+  // ---------------------------------------------------------------------------
+  task automatic test_clean_shared_sd();
+    int k;
+    reset_dut(1, 1);
+    cache[2][LINE_A] = CS_SD;
+    sf_preload(LINE_A, NUM_RNF'(1) << 2, 1, 2, 1);
+    send(6, REQ_CLEAN_SHARED, LINE_A, k);
+    wait_quiet();
+    expect_comp(k, RESP_I);
+    expect_state(2, LINE_A, CS_SC);
+    expect_filter(LINE_A, 1, NUM_RNF'(1) << 2, 0);
+    if (count_mem(LINE_A, MEM_WRITE_FULL) != 1) begin
+      fail("CleanShared did not write the dirty data");
+    end
+
+    // ReadOnce with no owner reads memory without a snoop
+    send(5, REQ_READ_ONCE, LINE_A, k, 0, 0, 0);
+    wait_quiet();
+    expect_data(k, RESP_I);
+    if (count_snp(LINE_A, SNP_ONCE) != 0) begin
+      fail("ReadOnce snooped the former SD owner");
+    end
+
+    // ReadUnique with one SC holder and no owner takes SnpUnique, not DCT
+    cache[3][LINE_B] = CS_SD;
+    sf_preload(LINE_B, NUM_RNF'(1) << 3, 1, 3, 1);
+    send(6, REQ_CLEAN_SHARED, LINE_B, k);
+    wait_quiet();
+    send(4, REQ_READ_UNIQUE, LINE_B, k);
+    wait_quiet();
+    if (count_snp(LINE_B, SNP_UNIQUE_FWD) != 0) begin
+      fail("ReadUnique forwarded from a holder that is no longer the owner");
+    end
+    if (count_snp(LINE_B, SNP_UNIQUE) != 1) begin
+      fail("ReadUnique did not send SnpUnique to the SC holder");
+    end
+    expect_state(4, LINE_B, CS_UC);
+    expect_filter(LINE_B, 1, NUM_RNF'(1) << 4, 1, 4, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Atomics: snoops, line source, operation, answer and write-back
   // ---------------------------------------------------------------------------
   task automatic atomic_counts(input string what, input line_t line, input int reads,
@@ -1262,6 +1304,7 @@
       "dct":          test_dct();
       "excl":         test_excl();
       "cmo_wu":       test_cmo_wu();
+      "clean_shared_sd": test_clean_shared_sd();
       "errors":       test_errors();
       "atomic":       test_atomic();
       "random":       test_random(count);
