@@ -1123,13 +1123,20 @@ module tb_trk_env
     f.excl         = excl_req;
     f.exp_comp_ack = ack;
     f.lpid         = '0;
+
+    // Drive only in the low half of the cycle, with blocking writes. A send
+    // that starts at a rising edge, or right behind another send, otherwise
+    // races the tracker's sampling, and Verilator resolves it differently.
+    if (clk) begin
+      @(negedge clk);
+    end
     case (opcode)
       REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL, REQ_EVICT:
-      admit.alloc_pool <= POOL_COPY_BACK;
-      default: admit.alloc_pool <= is_atomic(opcode) ? POOL_WRITE_ATOMIC : POOL_SHARED;
+      admit.alloc_pool = POOL_COPY_BACK;
+      default: admit.alloc_pool = is_atomic(opcode) ? POOL_WRITE_ATOMIC : POOL_SHARED;
     endcase
-    admit.alloc_valid <= 1'b1;
-    admit.alloc_req   <= f;
+    admit.alloc_valid = 1'b1;
+    admit.alloc_req   = f;
     do begin
       @(posedge clk);
     end while (!admit.alloc_ready);
@@ -1152,7 +1159,7 @@ module tb_trk_env
                line, state_of(src, line).name());
     end
     @(negedge clk);
-    admit.alloc_valid <= 1'b0;
+    admit.alloc_valid = 1'b0;
   endtask
 
   task automatic wait_quiet(input int limit = 5000);

@@ -495,6 +495,30 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Sends back to back, from a falling edge, a rising edge and right behind
+  // the previous send: every request is taken once and completes
+  // ---------------------------------------------------------------------------
+  task automatic test_send_b2b();
+    int keys[12];
+    reset_dut();
+    for (int i = 0; i < 12; i++) begin
+      send(i % NUM_RNF, REQ_READ_ONCE, line_t'(46'h500 + i), keys[i], 0, 0, 0);
+      case (i % 3)
+        1: @(posedge clk);
+        2: @(negedge clk);
+        default: ;
+      endcase
+    end
+    wait_quiet();
+    for (int i = 0; i < 12; i++) begin
+      expect_data(keys[i], RESP_I);
+    end
+    if (lookups.size() == 0 || accepted != 12) begin
+      fail($sformatf("%0d requests accepted, expected 12", accepted));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // CleanShared of an SD owner clears the owner, so later reads see none
   // ---------------------------------------------------------------------------
   task automatic test_clean_shared_sd();
@@ -1305,6 +1329,7 @@
       "excl":         test_excl();
       "cmo_wu":       test_cmo_wu();
       "clean_shared_sd": test_clean_shared_sd();
+      "send_b2b":     test_send_b2b();
       "errors":       test_errors();
       "atomic":       test_atomic();
       "random":       test_random(count);
