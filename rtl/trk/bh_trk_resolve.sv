@@ -183,10 +183,8 @@ module bh_trk_resolve
 
       // -----------------------------------------------------------------------
       CLS_CLEAN_SHARED: begin
-        flags.mem_wr  = data_ptl || (data && data_dirty);
-        e_owner_valid = owner_valid && holders[owner] && (remaining == owner_bit);
-        e_owner       = owner;
-        e_dirty       = 1'b0;
+        flags.mem_wr = data_ptl || (data && data_dirty);
+        e_dirty      = 1'b0;
       end
 
       CLS_CLEAN_INV, CLS_MAKE_INV: begin

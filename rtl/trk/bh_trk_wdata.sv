@@ -61,11 +61,11 @@ module bh_trk_wdata
       case (info.opcode)
         REQ_WRITE_CLEAN_FULL: begin
           flags.mem_wr = resp_pass_dirty(resp);
-          if (resp == RESP_UD_PD) begin
+          if (resp == RESP_UD_PD || resp == RESP_UC) begin
             e_owner_valid = 1'b1;
             e_owner       = requester;
             e_dirty       = 1'b0;
-          end else if (resp == RESP_SD_PD) begin
+          end else begin
             e_owner_valid = 1'b0;
             e_dirty       = 1'b0;
           end

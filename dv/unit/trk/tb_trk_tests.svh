@@ -561,6 +561,57 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // WriteCleanFull: the data state decides the owner hint
+  // ---------------------------------------------------------------------------
+  task automatic test_write_clean();
+    int k;
+    reset_dut(1, 1);
+
+    // SD_PD: written, owner cleared
+    cache[2][LINE_A] = CS_SD;
+    cache[3][LINE_A] = CS_SC;
+    sf_preload(LINE_A, (NUM_RNF'(1) << 2) | (NUM_RNF'(1) << 3), 1, 2, 1);
+    send(2, REQ_WRITE_CLEAN_FULL, LINE_A, k);
+    wait_quiet();
+    if (count_mem(LINE_A, MEM_WRITE_FULL) != 1) begin
+      fail("WriteCleanFull SD_PD data not written");
+    end
+    expect_state(2, LINE_A, CS_SC);
+    expect_filter(LINE_A, 1, (NUM_RNF'(1) << 2) | (NUM_RNF'(1) << 3), 0);
+
+    // UC: not written, requester stays owner and clean
+    cache[4][LINE_B] = CS_UC;
+    sf_preload(LINE_B, NUM_RNF'(1) << 4, 1, 4, 1);
+    send(4, REQ_WRITE_CLEAN_FULL, LINE_B, k);
+    wait_quiet();
+    if (count_mem(LINE_B, MEM_WRITE_FULL) != 0) begin
+      fail("WriteCleanFull UC data written");
+    end
+    expect_filter(LINE_B, 1, NUM_RNF'(1) << 4, 1, 4, 0);
+
+    // SC from a requester still named owner: owner cleared
+    cache[5][LINE_C] = CS_SC;
+    sf_preload(LINE_C, NUM_RNF'(1) << 5, 1, 5, 0);
+    send(5, REQ_WRITE_CLEAN_FULL, LINE_C, k);
+    wait_quiet();
+    if (count_mem(LINE_C, MEM_WRITE_FULL) != 0) begin
+      fail("WriteCleanFull SC data written");
+    end
+    expect_filter(LINE_C, 1, NUM_RNF'(1) << 5, 0);
+
+    // ReadUnique after it snoops with SnpUnique, not SnpUniqueFwd
+    send(6, REQ_READ_UNIQUE, LINE_C, k);
+    wait_quiet();
+    if (count_snp(LINE_C, SNP_UNIQUE_FWD) != 0) begin
+      fail("ReadUnique forwarded from a clean former owner");
+    end
+    if (count_snp(LINE_C, SNP_UNIQUE) != 1) begin
+      fail("ReadUnique did not send SnpUnique to the SC holder");
+    end
+    expect_filter(LINE_C, 1, NUM_RNF'(1) << 6, 1, 6, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Atomics: snoops, line source, operation, answer and write-back
   // ---------------------------------------------------------------------------
   task automatic atomic_counts(input string what, input line_t line, input int reads,
@@ -1329,6 +1380,7 @@
       "excl":         test_excl();
       "cmo_wu":       test_cmo_wu();
       "clean_shared_sd": test_clean_shared_sd();
+      "write_clean":  test_write_clean();
       "send_b2b":     test_send_b2b();
       "errors":       test_errors();
       "atomic":       test_atomic();
