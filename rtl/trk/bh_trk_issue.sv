@@ -158,6 +158,7 @@ module bh_trk_issue
 
   localparam int BI_ENTRIES = ENTRIES - TRACKERS;
   localparam int BI_W = (BI_ENTRIES > 1) ? $clog2(BI_ENTRIES) : 1;
+  localparam int BI_SLOTS = 2 ** BI_W;
   localparam int TRK_W = $clog2(TRACKERS);
 
   logic [ENTRIES-1:0] want_mem;
@@ -592,6 +593,7 @@ module bh_trk_issue
   logic [      BI_W-1:0] bi_pick_offset;
   logic                  req_pick_line;
   logic                  bi_pick_line;
+  logic [  BI_SLOTS-1:0] bi_has_line;
 
   always_comb begin
     req_ready_mask = done[TRACKERS-1:0];
@@ -630,10 +632,14 @@ module bh_trk_issue
       .idx  (bi_pick_offset)
   );
 
+  // The back-invalidation entries are read by their own offset, padded to a
+  // power of two, so no pick reads past the last entry.
+  assign bi_has_line   = BI_SLOTS'(has_line[ENTRIES-1:TRACKERS]);
+
   // One data line is freed per cycle, the request entry first
   assign bi_pick_idx   = IDX_W'(TRACKERS) + IDX_W'(bi_pick_offset);
   assign req_pick_line = req_pick_valid && has_line_slot[req_pick_idx];
-  assign bi_pick_line  = has_line_slot[bi_pick_idx];
+  assign bi_pick_line  = bi_has_line[bi_pick_offset];
   assign bi_pick_valid = bi_pick_any && !(req_pick_line && bi_pick_line);
 
   always_ff @(posedge clk) begin
