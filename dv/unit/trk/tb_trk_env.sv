@@ -509,7 +509,9 @@ module tb_trk_env
     if (next != CS_I) begin
       summary.holders[rnf] = 1'b1;
     end
-    if ((next == CS_SD) || ((opcode == SNP_ONCE) && ((next == CS_UD) || (next == CS_UC)))) begin
+    // A holder left in SD or a Unique state answers with that state and
+    // stays owner
+    if (next inside {CS_SD, CS_UC, CS_UCE, CS_UD}) begin
       summary.owner_valid = 1'b1;
       summary.owner       = rnf;
     end

@@ -1212,6 +1212,129 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // A failed memory write in the cycle of another error event
+  // ---------------------------------------------------------------------------
+  localparam logic [ERR_TYPES-1:0] MASK_MEM_ACK = (ERR_TYPES'(1) << ERR_MEM_WRITE)
+                                                | (ERR_TYPES'(1) << ERR_UNKNOWN_DBID);
+  localparam logic [ERR_TYPES-1:0] MASK_MEM_BAD = (ERR_TYPES'(1) << ERR_MEM_WRITE)
+                                                | (ERR_TYPES'(1) << ERR_BAD_REQUEST);
+
+  int                   err_multi_cycles;
+  int                   err_multi_count;
+  logic [ERR_TYPES-1:0] err_multi_mask;
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid && (err.count > ERR_EVENTS_W'(1))) begin
+      err_multi_cycles++;
+      err_multi_count = int'(err.count);
+      err_multi_mask  = err.type_mask;
+    end
+  end
+
+  // Starts a CopyBack whose write fails and returns the cycle its Comp is due
+  task automatic failing_write(output int due);
+    int k;
+    int reqs_before;
+    reqs_before = mem_reqs.size();
+    cache[1][LINE_C] = CS_UD;
+    sf_preload(LINE_C, NUM_RNF'(1) << 1, 1, 1, 1);
+    wr_comp_err = RESP_ERR_DERR;
+    send(1, REQ_WRITE_BACK_FULL, LINE_C, k);
+    while (!((mem_reqs.size() > reqs_before) && (mem_reqs[$].kind == MEM_WRITE_FULL))) begin
+      @(posedge clk);
+    end
+    due = mem_reqs[$].cycle + mem_latency;
+  endtask
+
+  // Every event is logged, and a cycle that holds all of them shows them all
+  task automatic err_check(input string what, input int errs_before, input int multi_before,
+                           input int events, input logic [ERR_TYPES-1:0] mask, inout bit aligned);
+    if (errs_logged != errs_before + events) begin
+      fail($sformatf("%s: %0d events, expected %0d", what, errs_logged - errs_before, events));
+    end
+    if ((err_multi_cycles == multi_before + 1) && (err_multi_count == events)) begin
+      aligned = 1;
+      if (err_multi_mask != mask) begin
+        fail($sformatf("%s: type mask %h, expected %h", what, err_multi_mask, mask));
+      end
+    end
+  endtask
+
+  task automatic stray_ack(input int txn, input int due);
+    txn_t stray;
+    stray                      = '{default: 0};
+    stray.src                  = 3;
+    stray.txn                  = txn;
+    stray.idx                  = TRACKERS - 1;
+    txns[txn_key(3, txn)] = stray;
+    ack_pending.push_back('{ready_cycle: due, key: txn_key(3, txn)});
+  endtask
+
+  task automatic test_err_align();
+    int due;
+    int k;
+    int errs_before;
+    int multi_before;
+    bit aligned;
+    reset_dut();
+    mem_latency      = 12;
+    err_multi_cycles = 0;
+
+    // One unknown CompAck on RXRSP0 against the failed write's Comp
+    one_channel      = 1;
+    aligned          = 0;
+    for (int offset = -4; offset <= 4; offset++) begin
+      errs_before  = errs_logged;
+      multi_before = err_multi_cycles;
+      failing_write(due);
+      stray_ack(4000 + offset, due + offset);
+      wait_quiet();
+      err_check($sformatf("CompAck offset %0d", offset), errs_before, multi_before, 2,
+                MASK_MEM_ACK, aligned);
+    end
+    if (!aligned) begin
+      fail("no unknown CompAck met the failed write in one cycle");
+    end
+    one_channel = 0;
+
+    // Unknown CompAcks on both channels against the failed write's Comp
+    aligned     = 0;
+    for (int offset = -4; offset <= 4; offset++) begin
+      errs_before  = errs_logged;
+      multi_before = err_multi_cycles;
+      failing_write(due);
+      stray_ack(4100 + offset, due + offset);
+      stray_ack(4200 + offset, due + offset);
+      wait_quiet();
+      err_check($sformatf("CompAck pair offset %0d", offset), errs_before, multi_before, 3,
+                MASK_MEM_ACK, aligned);
+    end
+    if (!aligned) begin
+      fail("no CompAck pair met the failed write in one cycle");
+    end
+
+    // Bad request against the failed write's Comp
+    aligned = 0;
+    for (int lead = 0; lead <= 8; lead++) begin
+      errs_before  = errs_logged;
+      multi_before = err_multi_cycles;
+      failing_write(due);
+      while (cycle < due - lead) begin
+        @(posedge clk);
+      end
+      send(2, REQ_WRITE_NO_SNP_FULL, LINE_A, k);
+      wait_quiet();
+      err_check($sformatf("bad request lead %0d", lead), errs_before, multi_before, 2,
+                MASK_MEM_BAD, aligned);
+    end
+    if (!aligned) begin
+      fail("no bad request met the failed write in one cycle");
+    end
+    wr_comp_err = RESP_ERR_OK;
+    mem_latency = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // CompAck in the cycle of its own entry's last snoop summary
   // ---------------------------------------------------------------------------
   task automatic test_ack_summary();
@@ -1381,6 +1504,7 @@
       "cmo_wu":       test_cmo_wu();
       "clean_shared_sd": test_clean_shared_sd();
       "write_clean":  test_write_clean();
+      "err_align":    test_err_align();
       "send_b2b":     test_send_b2b();
       "errors":       test_errors();
       "atomic":       test_atomic();
