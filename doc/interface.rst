@@ -966,6 +966,10 @@ bytes, and full dirty data with WriteNoSnpFull.
 An RN-F in I that receives Comp_UC for CleanUnique holds the line in UCE. After
 MakeUnique the RN-F writes the whole line and holds it in UD.
 
+The owner keeps its owner hint only when its snoop response reports a Unique
+state or SD. A response in SC (SnpRespData_SC_PD included) or I clears the
+hint, for CleanShared as for every read of section 5.3.
+
 5.5 CopyBacks
 -------------
 
@@ -1606,8 +1610,11 @@ The source NodeID logged is the SrcID of the offending flit, and 0 for an
 excess credit. The data buffer takes one DAT flit per cycle, from the requester
 port ahead of the memory port, so it finds at most one error of types 5 to 7 in
 a cycle. A memory response with an unknown TxnID in the same cycle is a second
-event, and both are counted (section 12.3). Legality is checked before pool room, so a bad request is never
-retried. Types 1, 2 and 3 are checked in that order, and only the first that
+event, and both are counted (section 12.3). The tracker raises up to four
+events in a cycle (a bad request, an unknown CompAck on each RSP channel and a
+failed memory write), and each is counted, so a failed write in the cycle of
+a bad request or an unknown CompAck is a second event. Legality is checked
+before pool room, so a bad request is never retried. Types 1, 2 and 3 are checked in that order, and only the first that
 fails is logged. A bad request with AllowRetry 0 and a supported opcode uses up
 a credit of its class granted to R, if there is one, and the promised entry is
 released. A bad request of types 1 to 3 gets exactly one RSP Comp with NDERR,
