@@ -542,27 +542,50 @@ module bh_trk_issue
   // ===========================================================================
   // Responses
   // ===========================================================================
+  // The flit is built from the pick and registered before it leaves, because
+  // the wide read by the pick index leaves too little of the cycle for the
+  // channel merge at the top. A flit that is not taken stays registered.
+  logic      rsp_out_valid;
+  logic      rsp_load;
+  rsp_flit_t rsp_pick_flit;
+
+  assign rsp_load = !rsp_out_valid || rsp_ready;
   assign rsp_idx = rsp_arb_idx;
-  assign rsp_take = rsp_arb_valid && rsp_ready;
-  assign rsp_valid = rsp_arb_valid;
+  assign rsp_take = rsp_arb_valid && rsp_load;
+  assign rsp_valid = rsp_out_valid;
   assign rsp_is_dbid = flags_slot[rsp_arb_idx].dbid;
 
   always_comb begin
-    rsp_flit        = '0;
-    rsp_flit.qos    = info_slot[rsp_arb_idx].qos;
-    rsp_flit.tgt_id = info_slot[rsp_arb_idx].src_id;
-    rsp_flit.src_id = node_id;
-    rsp_flit.txn_id = info_slot[rsp_arb_idx].txn_id;
-    rsp_flit.dbid   = TXNID_W'(rsp_arb_idx);
+    rsp_pick_flit        = '0;
+    rsp_pick_flit.qos    = info_slot[rsp_arb_idx].qos;
+    rsp_pick_flit.tgt_id = info_slot[rsp_arb_idx].src_id;
+    rsp_pick_flit.src_id = node_id;
+    rsp_pick_flit.txn_id = info_slot[rsp_arb_idx].txn_id;
+    rsp_pick_flit.dbid   = TXNID_W'(rsp_arb_idx);
     if (rsp_is_dbid) begin
-      rsp_flit.opcode = (cls_slot[rsp_arb_idx] == CLS_COPY_BACK) ? RSP_COMP_DBID_RESP : RSP_DBID_RESP;
+      rsp_pick_flit.opcode = (cls_slot[rsp_arb_idx] == CLS_COPY_BACK) ? RSP_COMP_DBID_RESP
+                                                                      : RSP_DBID_RESP;
     end else begin
-      rsp_flit.opcode   = RSP_COMP;
-      rsp_flit.resp     = plan_slot[rsp_arb_idx].grant_resp;
-      rsp_flit.resp_err = plan_slot[rsp_arb_idx].grant_err;
+      rsp_pick_flit.opcode   = RSP_COMP;
+      rsp_pick_flit.resp     = plan_slot[rsp_arb_idx].grant_resp;
+      rsp_pick_flit.resp_err = plan_slot[rsp_arb_idx].grant_err;
       if ((cls_slot[rsp_arb_idx] == CLS_ATOMIC) && (data_err_slot[rsp_arb_idx] != RESP_ERR_OK)) begin
-        rsp_flit.resp_err = data_err_slot[rsp_arb_idx];
+        rsp_pick_flit.resp_err = data_err_slot[rsp_arb_idx];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_out_valid <= 1'b0;
+    end else if (rsp_load) begin
+      rsp_out_valid <= rsp_arb_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_take) begin
+      rsp_flit <= rsp_pick_flit;
     end
   end
 
