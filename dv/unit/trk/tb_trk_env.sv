@@ -894,7 +894,9 @@ module tb_trk_env
     end
   endtask
 
-  assign txrsp.ready = 1'b1;
+  bit rsp_stall;
+
+  assign txrsp.ready = !rsp_stall;
 
   always @(posedge clk) begin
     if (rst_n && txrsp.valid && txrsp.ready) begin
@@ -1371,6 +1373,7 @@ module tb_trk_env
     snp_stall         = 0;
     mem_stall         = 0;
     cd_stall          = 0;
+    rsp_stall         = 0;
     snp_hold          = 0;
     rxrsp.valid       = 1'b0;
     rxrsp.flit        = '0;

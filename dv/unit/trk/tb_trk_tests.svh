@@ -821,12 +821,14 @@
           snp_stall = ($urandom_range(0, 4) == 0);
           mem_stall = ($urandom_range(0, 4) == 0);
           cd_stall  = ($urandom_range(0, 4) == 0);
+          rsp_stall = ($urandom_range(0, 4) == 0);
         end
         sf_stall  = 0;
         up_stall  = 0;
         snp_stall = 0;
         mem_stall = 0;
         cd_stall  = 0;
+        rsp_stall = 0;
       end
       begin
         for (int i = 0; i < count; i++) begin
