@@ -545,9 +545,10 @@ module bh_trk_issue
   // The flit is built from the pick and registered before it leaves, because
   // the wide read by the pick index leaves too little of the cycle for the
   // channel merge at the top. A flit that is not taken stays registered.
-  logic      rsp_out_valid;
-  logic      rsp_load;
-  rsp_flit_t rsp_pick_flit;
+  logic                  rsp_out_valid;
+  logic      [IDX_W-1:0] rsp_out_idx;
+  logic                  rsp_load;
+  rsp_flit_t             rsp_pick_flit;
 
   assign rsp_load = !rsp_out_valid || rsp_ready;
   assign rsp_idx = rsp_arb_idx;
@@ -585,7 +586,8 @@ module bh_trk_issue
 
   always_ff @(posedge clk) begin
     if (rsp_take) begin
-      rsp_flit <= rsp_pick_flit;
+      rsp_flit    <= rsp_pick_flit;
+      rsp_out_idx <= rsp_arb_idx;
     end
   end
 
@@ -623,6 +625,11 @@ module bh_trk_issue
     bi_ready_mask  = done[ENTRIES-1:TRACKERS];
     if (req_retire_valid) begin
       req_ready_mask[TRK_W'(req_retire_idx)] = 1'b0;
+    end
+    // An entry whose response is still registered has not finished with its
+    // DBID, so it is not retired until the flit has left.
+    if (rsp_out_valid && (int'(rsp_out_idx) < TRACKERS)) begin
+      req_ready_mask[TRK_W'(rsp_out_idx)] = 1'b0;
     end
     if (bi_retire_valid) begin
       bi_ready_mask[BI_W'(bi_retire_idx-IDX_W'(TRACKERS))] = 1'b0;
