@@ -908,6 +908,9 @@ module tb_trk_env
       if (f.src_id != HOME_ID) begin
         fail("response SrcID is not the home");
       end
+      if (!dut.live[IDX_W'(f.dbid)]) begin
+        fail($sformatf("response from entry %0d, which is not live", f.dbid));
+      end
       if (!txns.exists(key)) begin
         fail($sformatf(
              "response %0h to RN %0d TxnID %0d with nothing outstanding",

@@ -612,6 +612,37 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Comp held back on TXRSP keeps its entry
+  // ---------------------------------------------------------------------------
+  task automatic test_rsp_stall();
+    int keys[3];
+    reset_dut();
+    cache[2][LINE_A] = CS_SC;
+    sf_preload(LINE_A, NUM_RNF'(1) << 2, 0, 0, 0);
+    cache[2][LINE_A] = CS_I;
+    rsp_stall        = 1;
+    send(2, REQ_EVICT, LINE_A, keys[0]);
+    send(3, REQ_CLEAN_SHARED, LINE_B, keys[1]);
+    send(4, REQ_WRITE_NO_SNP_FULL, LINE_C, keys[2]);
+    repeat (30) @(posedge clk);
+    foreach (keys[i]) begin
+      if (txns[keys[i]].got_comp) begin
+        fail("Comp sent while TXRSP was stalled");
+      end
+      if (!dut.live[txns[keys[i]].idx]) begin
+        fail($sformatf("entry %0d retired before its Comp left", txns[keys[i]].idx));
+      end
+    end
+    @(negedge clk);
+    rsp_stall = 0;
+    wait_quiet();
+    expect_comp(keys[0], RESP_I);
+    expect_comp(keys[1], RESP_I);
+    expect_comp(keys[2], RESP_I, RESP_ERR_NDERR);
+    expect_filter(LINE_A, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Atomics: snoops, line source, operation, answer and write-back
   // ---------------------------------------------------------------------------
   task automatic atomic_counts(input string what, input line_t line, input int reads,
@@ -1507,6 +1538,7 @@
       "clean_shared_sd": test_clean_shared_sd();
       "write_clean":  test_write_clean();
       "err_align":    test_err_align();
+      "rsp_stall":    test_rsp_stall();
       "send_b2b":     test_send_b2b();
       "errors":       test_errors();
       "atomic":       test_atomic();
