@@ -158,6 +158,7 @@ module bh_trk_issue
 
   localparam int BI_ENTRIES = ENTRIES - TRACKERS;
   localparam int BI_W = (BI_ENTRIES > 1) ? $clog2(BI_ENTRIES) : 1;
+  localparam int BI_SLOTS = 2 ** BI_W;
   localparam int TRK_W = $clog2(TRACKERS);
 
   logic [ENTRIES-1:0] want_mem;
@@ -541,27 +542,52 @@ module bh_trk_issue
   // ===========================================================================
   // Responses
   // ===========================================================================
+  // The flit is built from the pick and registered before it leaves, because
+  // the wide read by the pick index leaves too little of the cycle for the
+  // channel merge at the top. A flit that is not taken stays registered.
+  logic                  rsp_out_valid;
+  logic      [IDX_W-1:0] rsp_out_idx;
+  logic                  rsp_load;
+  rsp_flit_t             rsp_pick_flit;
+
+  assign rsp_load = !rsp_out_valid || rsp_ready;
   assign rsp_idx = rsp_arb_idx;
-  assign rsp_take = rsp_arb_valid && rsp_ready;
-  assign rsp_valid = rsp_arb_valid;
+  assign rsp_take = rsp_arb_valid && rsp_load;
+  assign rsp_valid = rsp_out_valid;
   assign rsp_is_dbid = flags_slot[rsp_arb_idx].dbid;
 
   always_comb begin
-    rsp_flit        = '0;
-    rsp_flit.qos    = info_slot[rsp_arb_idx].qos;
-    rsp_flit.tgt_id = info_slot[rsp_arb_idx].src_id;
-    rsp_flit.src_id = node_id;
-    rsp_flit.txn_id = info_slot[rsp_arb_idx].txn_id;
-    rsp_flit.dbid   = TXNID_W'(rsp_arb_idx);
+    rsp_pick_flit        = '0;
+    rsp_pick_flit.qos    = info_slot[rsp_arb_idx].qos;
+    rsp_pick_flit.tgt_id = info_slot[rsp_arb_idx].src_id;
+    rsp_pick_flit.src_id = node_id;
+    rsp_pick_flit.txn_id = info_slot[rsp_arb_idx].txn_id;
+    rsp_pick_flit.dbid   = TXNID_W'(rsp_arb_idx);
     if (rsp_is_dbid) begin
-      rsp_flit.opcode = (cls_slot[rsp_arb_idx] == CLS_COPY_BACK) ? RSP_COMP_DBID_RESP : RSP_DBID_RESP;
+      rsp_pick_flit.opcode = (cls_slot[rsp_arb_idx] == CLS_COPY_BACK) ? RSP_COMP_DBID_RESP
+                                                                      : RSP_DBID_RESP;
     end else begin
-      rsp_flit.opcode   = RSP_COMP;
-      rsp_flit.resp     = plan_slot[rsp_arb_idx].grant_resp;
-      rsp_flit.resp_err = plan_slot[rsp_arb_idx].grant_err;
+      rsp_pick_flit.opcode   = RSP_COMP;
+      rsp_pick_flit.resp     = plan_slot[rsp_arb_idx].grant_resp;
+      rsp_pick_flit.resp_err = plan_slot[rsp_arb_idx].grant_err;
       if ((cls_slot[rsp_arb_idx] == CLS_ATOMIC) && (data_err_slot[rsp_arb_idx] != RESP_ERR_OK)) begin
-        rsp_flit.resp_err = data_err_slot[rsp_arb_idx];
+        rsp_pick_flit.resp_err = data_err_slot[rsp_arb_idx];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_out_valid <= 1'b0;
+    end else if (rsp_load) begin
+      rsp_out_valid <= rsp_arb_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_take) begin
+      rsp_flit    <= rsp_pick_flit;
+      rsp_out_idx <= rsp_arb_idx;
     end
   end
 
@@ -592,12 +618,18 @@ module bh_trk_issue
   logic [      BI_W-1:0] bi_pick_offset;
   logic                  req_pick_line;
   logic                  bi_pick_line;
+  logic [  BI_SLOTS-1:0] bi_has_line;
 
   always_comb begin
     req_ready_mask = done[TRACKERS-1:0];
     bi_ready_mask  = done[ENTRIES-1:TRACKERS];
     if (req_retire_valid) begin
       req_ready_mask[TRK_W'(req_retire_idx)] = 1'b0;
+    end
+    // An entry whose response is still registered has not finished with its
+    // DBID, so it is not retired until the flit has left.
+    if (rsp_out_valid && (int'(rsp_out_idx) < TRACKERS)) begin
+      req_ready_mask[TRK_W'(rsp_out_idx)] = 1'b0;
     end
     if (bi_retire_valid) begin
       bi_ready_mask[BI_W'(bi_retire_idx-IDX_W'(TRACKERS))] = 1'b0;
@@ -630,10 +662,14 @@ module bh_trk_issue
       .idx  (bi_pick_offset)
   );
 
+  // The back-invalidation entries are read by their own offset, padded to a
+  // power of two, so no pick reads past the last entry.
+  assign bi_has_line   = BI_SLOTS'(has_line[ENTRIES-1:TRACKERS]);
+
   // One data line is freed per cycle, the request entry first
   assign bi_pick_idx   = IDX_W'(TRACKERS) + IDX_W'(bi_pick_offset);
   assign req_pick_line = req_pick_valid && has_line_slot[req_pick_idx];
-  assign bi_pick_line  = has_line_slot[bi_pick_idx];
+  assign bi_pick_line  = bi_has_line[bi_pick_offset];
   assign bi_pick_valid = bi_pick_any && !(req_pick_line && bi_pick_line);
 
   always_ff @(posedge clk) begin

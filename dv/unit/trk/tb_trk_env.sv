@@ -509,7 +509,9 @@ module tb_trk_env
     if (next != CS_I) begin
       summary.holders[rnf] = 1'b1;
     end
-    if ((next == CS_SD) || ((opcode == SNP_ONCE) && ((next == CS_UD) || (next == CS_UC)))) begin
+    // A holder left in SD or a Unique state answers with that state and
+    // stays owner
+    if (next inside {CS_SD, CS_UC, CS_UCE, CS_UD}) begin
       summary.owner_valid = 1'b1;
       summary.owner       = rnf;
     end
@@ -892,7 +894,9 @@ module tb_trk_env
     end
   endtask
 
-  assign txrsp.ready = 1'b1;
+  bit rsp_stall;
+
+  assign txrsp.ready = !rsp_stall;
 
   always @(posedge clk) begin
     if (rst_n && txrsp.valid && txrsp.ready) begin
@@ -903,6 +907,9 @@ module tb_trk_env
       rsp_seen++;
       if (f.src_id != HOME_ID) begin
         fail("response SrcID is not the home");
+      end
+      if (!dut.live[IDX_W'(f.dbid)]) begin
+        fail($sformatf("response from entry %0d, which is not live", f.dbid));
       end
       if (!txns.exists(key)) begin
         fail($sformatf(
@@ -1369,6 +1376,7 @@ module tb_trk_env
     snp_stall         = 0;
     mem_stall         = 0;
     cd_stall          = 0;
+    rsp_stall         = 0;
     snp_hold          = 0;
     rxrsp.valid       = 1'b0;
     rxrsp.flit        = '0;

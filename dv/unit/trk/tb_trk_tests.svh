@@ -561,6 +561,88 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // WriteCleanFull: the data state decides the owner hint
+  // ---------------------------------------------------------------------------
+  task automatic test_write_clean();
+    int k;
+    reset_dut(1, 1);
+
+    // SD_PD: written, owner cleared
+    cache[2][LINE_A] = CS_SD;
+    cache[3][LINE_A] = CS_SC;
+    sf_preload(LINE_A, (NUM_RNF'(1) << 2) | (NUM_RNF'(1) << 3), 1, 2, 1);
+    send(2, REQ_WRITE_CLEAN_FULL, LINE_A, k);
+    wait_quiet();
+    if (count_mem(LINE_A, MEM_WRITE_FULL) != 1) begin
+      fail("WriteCleanFull SD_PD data not written");
+    end
+    expect_state(2, LINE_A, CS_SC);
+    expect_filter(LINE_A, 1, (NUM_RNF'(1) << 2) | (NUM_RNF'(1) << 3), 0);
+
+    // UC: not written, requester stays owner and clean
+    cache[4][LINE_B] = CS_UC;
+    sf_preload(LINE_B, NUM_RNF'(1) << 4, 1, 4, 1);
+    send(4, REQ_WRITE_CLEAN_FULL, LINE_B, k);
+    wait_quiet();
+    if (count_mem(LINE_B, MEM_WRITE_FULL) != 0) begin
+      fail("WriteCleanFull UC data written");
+    end
+    expect_filter(LINE_B, 1, NUM_RNF'(1) << 4, 1, 4, 0);
+
+    // SC from a requester still named owner: owner cleared
+    cache[5][LINE_C] = CS_SC;
+    sf_preload(LINE_C, NUM_RNF'(1) << 5, 1, 5, 0);
+    send(5, REQ_WRITE_CLEAN_FULL, LINE_C, k);
+    wait_quiet();
+    if (count_mem(LINE_C, MEM_WRITE_FULL) != 0) begin
+      fail("WriteCleanFull SC data written");
+    end
+    expect_filter(LINE_C, 1, NUM_RNF'(1) << 5, 0);
+
+    // ReadUnique after it snoops with SnpUnique, not SnpUniqueFwd
+    send(6, REQ_READ_UNIQUE, LINE_C, k);
+    wait_quiet();
+    if (count_snp(LINE_C, SNP_UNIQUE_FWD) != 0) begin
+      fail("ReadUnique forwarded from a clean former owner");
+    end
+    if (count_snp(LINE_C, SNP_UNIQUE) != 1) begin
+      fail("ReadUnique did not send SnpUnique to the SC holder");
+    end
+    expect_filter(LINE_C, 1, NUM_RNF'(1) << 6, 1, 6, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Comp held back on TXRSP keeps its entry
+  // ---------------------------------------------------------------------------
+  task automatic test_rsp_stall();
+    int keys[3];
+    reset_dut();
+    cache[2][LINE_A] = CS_SC;
+    sf_preload(LINE_A, NUM_RNF'(1) << 2, 0, 0, 0);
+    cache[2][LINE_A] = CS_I;
+    rsp_stall        = 1;
+    send(2, REQ_EVICT, LINE_A, keys[0]);
+    send(3, REQ_CLEAN_SHARED, LINE_B, keys[1]);
+    send(4, REQ_WRITE_NO_SNP_FULL, LINE_C, keys[2]);
+    repeat (30) @(posedge clk);
+    foreach (keys[i]) begin
+      if (txns[keys[i]].got_comp) begin
+        fail("Comp sent while TXRSP was stalled");
+      end
+      if (!dut.live[txns[keys[i]].idx]) begin
+        fail($sformatf("entry %0d retired before its Comp left", txns[keys[i]].idx));
+      end
+    end
+    @(negedge clk);
+    rsp_stall = 0;
+    wait_quiet();
+    expect_comp(keys[0], RESP_I);
+    expect_comp(keys[1], RESP_I);
+    expect_comp(keys[2], RESP_I, RESP_ERR_NDERR);
+    expect_filter(LINE_A, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Atomics: snoops, line source, operation, answer and write-back
   // ---------------------------------------------------------------------------
   task automatic atomic_counts(input string what, input line_t line, input int reads,
@@ -770,12 +852,14 @@
           snp_stall = ($urandom_range(0, 4) == 0);
           mem_stall = ($urandom_range(0, 4) == 0);
           cd_stall  = ($urandom_range(0, 4) == 0);
+          rsp_stall = ($urandom_range(0, 4) == 0);
         end
         sf_stall  = 0;
         up_stall  = 0;
         snp_stall = 0;
         mem_stall = 0;
         cd_stall  = 0;
+        rsp_stall = 0;
       end
       begin
         for (int i = 0; i < count; i++) begin
@@ -1161,6 +1245,129 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // A failed memory write in the cycle of another error event
+  // ---------------------------------------------------------------------------
+  localparam logic [ERR_TYPES-1:0] MASK_MEM_ACK = (ERR_TYPES'(1) << ERR_MEM_WRITE)
+                                                | (ERR_TYPES'(1) << ERR_UNKNOWN_DBID);
+  localparam logic [ERR_TYPES-1:0] MASK_MEM_BAD = (ERR_TYPES'(1) << ERR_MEM_WRITE)
+                                                | (ERR_TYPES'(1) << ERR_BAD_REQUEST);
+
+  int                   err_multi_cycles;
+  int                   err_multi_count;
+  logic [ERR_TYPES-1:0] err_multi_mask;
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid && (err.count > ERR_EVENTS_W'(1))) begin
+      err_multi_cycles++;
+      err_multi_count = int'(err.count);
+      err_multi_mask  = err.type_mask;
+    end
+  end
+
+  // Starts a CopyBack whose write fails and returns the cycle its Comp is due
+  task automatic failing_write(output int due);
+    int k;
+    int reqs_before;
+    reqs_before = mem_reqs.size();
+    cache[1][LINE_C] = CS_UD;
+    sf_preload(LINE_C, NUM_RNF'(1) << 1, 1, 1, 1);
+    wr_comp_err = RESP_ERR_DERR;
+    send(1, REQ_WRITE_BACK_FULL, LINE_C, k);
+    while (!((mem_reqs.size() > reqs_before) && (mem_reqs[$].kind == MEM_WRITE_FULL))) begin
+      @(posedge clk);
+    end
+    due = mem_reqs[$].cycle + mem_latency;
+  endtask
+
+  // Every event is logged, and a cycle that holds all of them shows them all
+  task automatic err_check(input string what, input int errs_before, input int multi_before,
+                           input int events, input logic [ERR_TYPES-1:0] mask, inout bit aligned);
+    if (errs_logged != errs_before + events) begin
+      fail($sformatf("%s: %0d events, expected %0d", what, errs_logged - errs_before, events));
+    end
+    if ((err_multi_cycles == multi_before + 1) && (err_multi_count == events)) begin
+      aligned = 1;
+      if (err_multi_mask != mask) begin
+        fail($sformatf("%s: type mask %h, expected %h", what, err_multi_mask, mask));
+      end
+    end
+  endtask
+
+  task automatic stray_ack(input int txn, input int due);
+    txn_t stray;
+    stray                      = '{default: 0};
+    stray.src                  = 3;
+    stray.txn                  = txn;
+    stray.idx                  = TRACKERS - 1;
+    txns[txn_key(3, txn)] = stray;
+    ack_pending.push_back('{ready_cycle: due, key: txn_key(3, txn)});
+  endtask
+
+  task automatic test_err_align();
+    int due;
+    int k;
+    int errs_before;
+    int multi_before;
+    bit aligned;
+    reset_dut();
+    mem_latency      = 12;
+    err_multi_cycles = 0;
+
+    // One unknown CompAck on RXRSP0 against the failed write's Comp
+    one_channel      = 1;
+    aligned          = 0;
+    for (int offset = -4; offset <= 4; offset++) begin
+      errs_before  = errs_logged;
+      multi_before = err_multi_cycles;
+      failing_write(due);
+      stray_ack(4000 + offset, due + offset);
+      wait_quiet();
+      err_check($sformatf("CompAck offset %0d", offset), errs_before, multi_before, 2,
+                MASK_MEM_ACK, aligned);
+    end
+    if (!aligned) begin
+      fail("no unknown CompAck met the failed write in one cycle");
+    end
+    one_channel = 0;
+
+    // Unknown CompAcks on both channels against the failed write's Comp
+    aligned     = 0;
+    for (int offset = -4; offset <= 4; offset++) begin
+      errs_before  = errs_logged;
+      multi_before = err_multi_cycles;
+      failing_write(due);
+      stray_ack(4100 + offset, due + offset);
+      stray_ack(4200 + offset, due + offset);
+      wait_quiet();
+      err_check($sformatf("CompAck pair offset %0d", offset), errs_before, multi_before, 3,
+                MASK_MEM_ACK, aligned);
+    end
+    if (!aligned) begin
+      fail("no CompAck pair met the failed write in one cycle");
+    end
+
+    // Bad request against the failed write's Comp
+    aligned = 0;
+    for (int lead = 0; lead <= 8; lead++) begin
+      errs_before  = errs_logged;
+      multi_before = err_multi_cycles;
+      failing_write(due);
+      while (cycle < due - lead) begin
+        @(posedge clk);
+      end
+      send(2, REQ_WRITE_NO_SNP_FULL, LINE_A, k);
+      wait_quiet();
+      err_check($sformatf("bad request lead %0d", lead), errs_before, multi_before, 2,
+                MASK_MEM_BAD, aligned);
+    end
+    if (!aligned) begin
+      fail("no bad request met the failed write in one cycle");
+    end
+    wr_comp_err = RESP_ERR_OK;
+    mem_latency = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // CompAck in the cycle of its own entry's last snoop summary
   // ---------------------------------------------------------------------------
   task automatic test_ack_summary();
@@ -1329,6 +1536,9 @@
       "excl":         test_excl();
       "cmo_wu":       test_cmo_wu();
       "clean_shared_sd": test_clean_shared_sd();
+      "write_clean":  test_write_clean();
+      "err_align":    test_err_align();
+      "rsp_stall":    test_rsp_stall();
       "send_b2b":     test_send_b2b();
       "errors":       test_errors();
       "atomic":       test_atomic();
