@@ -1691,7 +1691,10 @@ The data errors behave as follows.
        nothing is written. The answer (Comp or CompData) carries NDERR.
    * - operand with Poison
      - The result granules built on it are poisoned. An AtomicSwap of 8 bytes
-       replaces its granule, which then takes only the operand poison.
+       replaces its granule, which then takes only the operand poison. An
+       AtomicCompare whose compare value or swap value has a poisoned granule
+       poisons every granule of its result, whether the compare passes or not,
+       because the result is chosen by the compare.
    * - failed write of any other transaction
      - Logged (ERR_MEM_WRITE). The requester is not told.
 
