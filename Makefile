@@ -71,4 +71,9 @@ mutants:
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-ci: lint test elab coverage formal mutants
+# The proofs are independent jobs and run side by side
+FORMAL_PARALLEL ?= 4
+
+ci: lint test elab coverage
+	$(MAKE) -j$(FORMAL_PARALLEL) formal
+	$(MAKE) mutants
