@@ -67,6 +67,14 @@ module bh_trk_alloc
   logic                s4_held;
   logic                s4_drop;
   logic [     Q_W-1:0] queue_next;
+  logic [    BI_W-1:0] free_keep;
+  logic [    BI_W-1:0] free_take;
+  logic [    BI_W-1:0] held_keep;
+  logic [    BI_W-1:0] held_drop;
+  logic [         3:0] spare_case;
+  logic                spare_next;
+  logic                empty_stay;
+  logic                empty_push;
 
   // ===========================================================================
   // Free entry pick for the next cycle
@@ -163,9 +171,23 @@ module bh_trk_alloc
   end
 
   assign bi_reserved = s4_held;
-  assign free_next   = free_count - BI_W'(bi_valid) + BI_W'(bi_retire_valid);
-  assign held_next   = held_count + BI_W'(queue_pop) - BI_W'(s4_drop);
-  assign queue_next  = queue_count + Q_W'(bi_wait_push) - Q_W'(queue_pop);
+  assign free_next = free_count - BI_W'(bi_valid) + BI_W'(bi_retire_valid);
+  assign held_next = held_count + BI_W'(queue_pop) - BI_W'(s4_drop);
+  assign queue_next = queue_count + Q_W'(bi_wait_push) - Q_W'(queue_pop);
+
+  // The back-invalidation start, the drop of a held entry and the queue push
+  // come from the stage 4 decision late in the cycle, so the spare and empty
+  // tests are formed for both values of each and the result is picked last.
+  assign free_keep = free_count + BI_W'(bi_retire_valid);
+  assign free_take = free_keep - BI_W'(1);
+  assign held_keep = held_count + BI_W'(queue_pop);
+  assign held_drop = held_keep - BI_W'(1);
+  assign spare_case = {
+    free_take > held_drop, free_take > held_keep, free_keep > held_drop, free_keep > held_keep
+  };
+  assign spare_next = spare_case[{bi_valid, s4_drop}];
+  assign empty_stay = (queue_count - Q_W'(queue_pop)) == '0;
+  assign empty_push = (queue_count + Q_W'(1) - Q_W'(queue_pop)) == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -187,8 +209,8 @@ module bh_trk_alloc
       queue_count <= queue_next;
       free_count  <= free_next;
       held_count  <= held_next;
-      spare       <= (free_next > held_next);
-      bi_open     <= (free_next > held_next) && (queue_next == '0);
+      spare       <= spare_next;
+      bi_open     <= spare_next && (bi_wait_push ? empty_push : empty_stay);
       if (s4_drop) begin
         reserved[PTR_W'(s4_idx)] <= 1'b0;
       end
