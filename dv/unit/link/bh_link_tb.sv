@@ -623,26 +623,7 @@ module bh_link_tb;
 
   // LINKACTIVEACK falls in the second cycle after the later of the first
   // cycle with the request low and the last flit that spends a credit
-  int ack_checks = 0;
-
-  task automatic check_ack_fall(input string name, input logic req, input logic req_q,
-                                input logic ack, input logic ack_q, input logic any_flit,
-                                inout int low_cycle, inout int flit_cycle);
-    if (req_q && !req) begin
-      low_cycle = cycle;
-    end
-    if (!req && any_flit) begin
-      flit_cycle = cycle;
-    end
-    if (ack_q && !ack) begin
-      ack_checks++;
-      if (cycle != ((low_cycle > flit_cycle) ? low_cycle : flit_cycle) + 2) begin
-        fail($sformatf("%s LINKACTIVEACK fell at %0d, request low at %0d, last flit at %0d", name,
-                       cycle, low_cycle, flit_cycle));
-      end
-    end
-  endtask
-
+  int   ack_checks = 0;
   logic rx_ack_q = 1'b0;
   logic mem_rx_ack_q = 1'b0;
   int   req_low_cycle = 0;
@@ -650,13 +631,39 @@ module bh_link_tb;
   int   mem_low_cycle = 0;
   int   mem_flit_cycle = 0;
 
+  function automatic int ack_fall_cycle(input int low_cycle, input int flit_cycle);
+    return ((low_cycle > flit_cycle) ? low_cycle : flit_cycle) + 2;
+  endfunction
+
+  // Request fall, last flit and ACK fall of each port
   always @(posedge clk) begin
     if (rst_n && !reset_sampled) begin
-      check_ack_fall("requester port", rx_req, rx_req_q, rx_ack, rx_ack_q,
-                     rxreq_flitv || rxrsp_flitv || rxrsp1_flitv || rxdat_flitv, req_low_cycle,
-                     req_flit_cycle);
-      check_ack_fall("memory port", mem_rx_req, mem_rx_req_q, mem_rx_ack, mem_rx_ack_q,
-                     mem_rxrsp_flitv || mem_rxdat_flitv, mem_low_cycle, mem_flit_cycle);
+      if (rx_req_q && !rx_req) begin
+        req_low_cycle = cycle;
+      end
+      if (!rx_req && (rxreq_flitv || rxrsp_flitv || rxrsp1_flitv || rxdat_flitv)) begin
+        req_flit_cycle = cycle;
+      end
+      if (rx_ack_q && !rx_ack) begin
+        ack_checks++;
+        if (cycle != ack_fall_cycle(req_low_cycle, req_flit_cycle)) begin
+          fail($sformatf("requester port LINKACTIVEACK fell at %0d, request low at %0d, last flit at %0d",
+                         cycle, req_low_cycle, req_flit_cycle));
+        end
+      end
+      if (mem_rx_req_q && !mem_rx_req) begin
+        mem_low_cycle = cycle;
+      end
+      if (!mem_rx_req && (mem_rxrsp_flitv || mem_rxdat_flitv)) begin
+        mem_flit_cycle = cycle;
+      end
+      if (mem_rx_ack_q && !mem_rx_ack) begin
+        ack_checks++;
+        if (cycle != ack_fall_cycle(mem_low_cycle, mem_flit_cycle)) begin
+          fail($sformatf("memory port LINKACTIVEACK fell at %0d, request low at %0d, last flit at %0d",
+                         cycle, mem_low_cycle, mem_flit_cycle));
+        end
+      end
     end
     rx_ack_q     <= rx_ack;
     mem_rx_ack_q <= mem_rx_ack;
@@ -1245,8 +1252,8 @@ module bh_link_tb;
       #1;
       if (rxreq_lcrdv && rxrsp_lcrdv && (rxrsp1_lcrdv || !rsp1_on) && rxdat_lcrdv
           && mem_rxrsp_lcrdv && mem_rxdat_lcrdv) begin
-        rx_req     = 1'b0;
-        mem_rx_req = 1'b0;
+        rx_req     <= 1'b0;
+        mem_rx_req <= 1'b0;
         found      = 1'b1;
       end
     end
@@ -1481,8 +1488,8 @@ module bh_link_tb;
     end
 
     rst_n           = 1'b0;
-    rx_req          = 1'b0;
-    mem_rx_req      = 1'b0;
+    rx_req          <= 1'b0;
+    mem_rx_req      <= 1'b0;
     rxreq_credit_en = 1'b1;
     rxrsp1_en       = 1'b1;
     tx_deact        = 1'b0;
