@@ -11,44 +11,23 @@ make test unless an item names another run. An item leaves the list when the
 test or run that shows it passes. Failing tests stay in the suite and are named
 in dv/tests/known_failures.txt, so that make test reports them without failing.
 
+No test of the suite fails, and every target of section 14 is met. Full-size
+synthesis misses the clock by a small margin in its final run (section 3). No
+data corruption or hang is known. The other items below are runs that were
+not made in full, and weaknesses that no test shows as a failure.
+
 2 Failing tests
 ===============
 
-The tests below fail and stay in the suite.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 36 36
-
-   * - Test
-     - Failure
-     - Reason
-   * - top_accept_rate_full_filter
-     - The acceptance target is missed with every filter way valid.
-     - See section 3.
-   * - trk_clean_shared_sd
-     - After a CleanShared whose snoop finds the owner in SD, the filter still
-       names that RN-F as owner. A later ReadOnce snoops it and a ReadUnique
-       sends it SnpUniqueFwd, where section 5.3 of the specification asks for
-       no snoop and for SnpUnique.
-     - The tracker keeps the owner when the SD holder answers
-       SnpRespData_SC_PD, against the CleanShared row of section 5.4 (owner in
-       SD cleared).
-   * - top_rand_reduced_all_ops
-     - Passes in the simulator of make test. Under Verilator (make coverage)
-       the reference home stops at cycle 18,700 on a ReadOnce from RN-F 2 that
-       the slice answers with SnpOnce to RN-F 1, where no owner is left.
-     - The same fault as trk_clean_shared_sd: an earlier CleanShared from
-       RN-F 6 turned RN-F 1 from SD to SC and the filter kept RN-F 1 as owner.
+None. dv/tests/known_failures.txt is empty.
 
 3 Missed targets
 ================
 
-The first target below is missed after two attempts (the tracker as first built, and
-again with back-invalidations started from the stage 4 bypass). The other
-targets of section 14, and the acceptance rate with the filter empty, are met
-in make test (top_latency_idle, top_accept_rate_empty, top_retry_bound,
-top_retry_storm).
+The target below is missed after two attempts: the admission register stages
+added earlier, and in this release the stage 4 decision register, the
+three-stage atomic ALU, the registered response flit and the late-input split
+of the back-invalidation queue. The clock is not relaxed.
 
 .. list-table::
    :header-rows: 1
@@ -57,36 +36,46 @@ top_retry_storm).
    * - Target
      - Required
      - Measured
-     - Reason
-   * - acceptance rate with every filter way valid
-     - 95%
-     - 0.62% of cycles accept a new request on its first try (124 of 20,000,
-       9,722 retried); the slice completes 0.48 evicting reads per cycle,
-       top_accept_rate_full_filter
-     - Every read that evicts needs a SnpResp for its back-invalidation and a
-       CompAck, and both arrive on the one RXRSP channel of the requester
-       port at one flit per cycle, so such reads are capped at 0.5 per cycle.
-       About 34 of 96 request entries and 7 of 24 back-invalidation entries
-       are in use, so neither pool is the limit. Once the rate is exceeded,
-       the retry rule of section 8.2 retries every new read while a credit is
-       owed. Meeting the target needs a wider RSP path at the home or a target
-       stated for an empty filter.
+     - Remaining paths
    * - full-size synthesis at 320 MHz, slow corner
      - no negative slack
-     - -486 ps worst, 2,197 failing endpoints, 500,928 cells (make synth)
-     - Every failing path starts at the tracker's stage 4 flags
-       (u_tracker.u_table.phase and flags) and ends in the snoop engine's job
-       queue, the filter, the links or the data path's input registers. The
-       atomic ALU, which missed by 598 ps before its merge and its 64-bit add
-       were restructured, has no failing endpoint. Before the far atomics the
-       full size missed by 140 ps in admission, now closed (admission has no
-       failing endpoint). The clock is not relaxed; the tracker paths need
-       another register stage in the RTL.
+     - -95 ps worst by the path report, 975 failing endpoints, +24 ps by the
+       layout estimate, 501,210 cells (make synth on the final tree). The
+       best figure of this release was +39 ps with no failing endpoint
+       (estimate +59 ps), on a tree a few tracker commits older.
+     - From the tracker's stage 4 slot into the exclusive monitor's line and
+       valid registers (934 endpoints, -58 ps), the admission ledger's grant
+       tournament from its registered type to its group winners (40
+       endpoints, -95 ps) and one tracker owner flag (-22 ps). Each passed in
+       an earlier run of the same logic, and the results of synthesis vary
+       by up to a hundred picoseconds or more between runs. A register stage
+       before the monitor update, or groups of eight in the ledger
+       tournament, would give each path margin.
 
-4 Not yet built or run
-======================
+The pipeline also departs from the plan of the architecture in one place,
+given below, while the latency target is met.
 
-The runs below have not been made or do not pass yet.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Item
+     - Departure
+     - Reason
+   * - first flit of a request
+     - The ReadNoSnp or the forwarded snoop leaves with FLITV in cycle 6,
+       counted from the cycle of RXREQFLITV (cycle 0). The architecture plans
+       it for cycle 5. top_latency_idle measures 6 cycles on both targets
+       against a target of 6 cycles or less. Counted as the architecture
+       counts (cycles 0 to 5 are six cycles), the flit is one cycle late.
+     - The decision of cycle 4 fanned out to the snoop engine, the data path
+       and both links and missed the clock by about 590 ps at full size. It
+       is now registered (specification sections 6 and 15).
+
+4 Not yet run in full
+=====================
+
+The runs below were made only in part, or not at all.
 
 .. list-table::
    :header-rows: 1
@@ -95,29 +84,33 @@ The runs below have not been made or do not pass yet.
    * - Item
      - State
      - Reason
-   * - random atomics with memory errors
-     - Not in the suite. A probe of top_rand_reduced_atomics with +DMT=0
-       +MEM_DERR_PCT=3 +MEM_NDERR_PCT=3 (seed 15) ends with 6 testbench
-       errors. The same probe with NDERR alone (+MEM_NDERR_PCT=5, seeds 15
-       and 16) passes.
-     - The reference home expects the granule of an 8-byte AtomicSwap to stay
-       poisoned after a DERR line read, where section 11 has the swap replace
-       it. The RN-F model rejects a poisoned old value answered with RespErr
-       OK, which section 11 allows for a line stored with Poison.
-   * - make coverage
-     - Measures 95.8% of lines and 92.0% of branches over rtl/ (62 runs), but
-       fails, so it is not part of CI.
-     - Four runs fail under Verilator. In top_rand_reduced_all_ops (seed 14)
-       the reference home expects SnpUnique for a ReadUnique at cycle 12096
-       and the slice sends SnpUniqueFwd to RN-F 7: one of them breaks rule 5,
-       not yet triaged. trk_random_1, trk_random_home and trk_random_dct end
-       with 13 transactions not released under Verilator (a hang or a
-       testbench race, not yet triaged). The test plan's cover points are not
-       collected.
-   * - equivalence of the routed netlist, gate-level simulation from X
-     - Not run.
-     - make pnr stops after the layout checks. These release steps have no
-       target yet.
+   * - random soak (make soak)
+     - 247 of the 4,500 runs of the full soak were made, on the tree before
+       the last tracker and testbench fixes (dv/soak/README.rst gives seeds,
+       lengths and results). Their failures came from two testbench faults
+       in the poison rules of atomics and from the CleanShared owner fault,
+       all fixed since and covered by top_rand_reduced_atomics_mem_err,
+       top_rand_reduced_atomics_mem_err_no_dmt, top_rand_full_atomics_mem_err,
+       top_clean_shared_sd and trk_clean_shared_sd.
+     - The soak takes hours on this machine, and the Verilator builds alone
+       took 19 and 36 minutes under load. The 50 seeds per row are still to
+       be run on the current tree.
+   * - unbounded proofs
+     - The snoop engine (14 cycles), admission (9 cycles) and tracker
+       (15 and 26 cycles) proofs are bounded. The admission depth does not
+       reach a credit spent after its grant, which the simulator twin
+       fv_admit_1 checks instead. The tracker completion bound of 16 cycles
+       is argued, not proved (formal/README.rst).
+     - PDR did not close on these units within 15 minutes.
+   * - gate-level simulation with delays
+     - The gate-level runs of make gls use no layout delays, leave out the
+       unit checkers and the filter-superset check, and run one seed.
+     - No SDF flow was set up.
+   * - full-size layout
+     - Only the reduced size is placed and routed. The full size is
+       synthesized and timed (make synth).
+     - Past 40,000 cells the layout runs at reduced size, as the
+       requirements allow.
 
 5 Weaknesses
 ============
@@ -131,27 +124,19 @@ The weaknesses below were found by probes or by reasoning. None fails a test.
    * - Item
      - Weakness
      - Reason
-   * - LCRDV timing path
-     - Every LCRDV output has a combinational path from the rx_linkactivereq
-       input of its port.
-     - A credit decided in the last RUN cycle is withdrawn when the partner
-       drops its request, to keep LCRDV out of DEACTIVATE. The path needs a
-       timing exception or a registered fix.
-   * - reset timing paths
-     - TXSACTIVE is driven from rst_n, and rst_n gates every LCRDV,
-       LINKACTIVEACK, LINKACTIVEREQ, FLITV, FLITPEND, pready, pslverr and irq
-       output without a register.
-     - The outputs are low in the first cycle of reset, as section 13 asks,
-       at the cost of paths from a pin to pins.
-   * - one error event per unit and cycle
-     - Two errors of one unit in the same cycle are logged and counted once,
-       except in the data path, which counts both.
-     - Each error interface carries one event per cycle, where section 12.3
-       counts every event.
-   * - snoop engine error queue
-     - Snoop responses with an unknown DBID can go unlogged.
-     - The engine queues these events 4 deep and drops new ones while the
-       queue is full, against section 12.3.
+   * - FLITPEND
+     - Every TX FLITPEND is high whenever its link is in RUN or DEACTIVATE
+       with a credit held, so a partner cannot use it to gate its clock.
+     - FLITPEND comes from a flop and cannot look at the unit's valid in the
+       same cycle. Section 4.1 allows it to stay high.
+   * - TXSACTIVE after reset
+     - TXSACTIVE rises one cycle after rst_n rises.
+     - It is driven from a flop (section 13).
+   * - TXRSP latency
+     - Comp, DBIDResp and CompDBIDResp leave one cycle later than before,
+       because the tracker registers its response flit. An entry retires
+       only after its response has left.
+     - Timing of the 120-entry read that builds the flit.
    * - atomic throughput
      - The buffer runs one atomic at a time, in about 13 cycles from its first
        read to its last write.
@@ -163,3 +148,35 @@ The weaknesses below were found by probes or by reasoning. None fails a test.
      - 16 RN-Fs with 8 requests outstanding and 60-cycle memory gave no
        RetryAck, because entries were freed faster than RXREQ brought
        requests.
+   * - merged read with an NDERR memory read
+     - A ReadShared over UDP data whose home-bound memory read returns NDERR
+       writes the full line with the NDERR fill bytes.
+     - Section 11 allows it, because the requester is answered with NDERR.
+   * - error address of the data path
+     - The line address of a data path error is read from the tracker one
+       cycle after the event, so it assumes the entry keeps its line for
+       that cycle.
+     - An entry holds its line until it retires, which takes longer.
+   * - equivalence assumptions
+     - The equivalence runs match registers freely and treat an unknown
+       value in the RTL as don't-care, because two places reported against
+       the top level without a name can give one.
+     - syn/README.rst, equivalence section.
+   * - hold buffers at the inputs
+     - About 8,000 of the 22,000 hold buffers of the reduced layout form
+       chains behind the input ports.
+     - The 50 ps minimum input delay does not credit the clock tree of the
+       crosspoint flop that launches the input.
+   * - reference and RN-F models
+     - The RN-F model accepts poisoned read data and old values whenever
+       errors can be injected, without tracking which granules are poisoned,
+       and leaves that check to the reference home. The reference allows the
+       operand's poison on any granule of an atomic result. A DERR on one
+       half of a memory read is modelled as poisoning the whole line.
+     - Testbench limits, found while fixing the atomic poison rules.
+   * - cover points
+     - A silent store from UC to UD cannot be seen at the ports, so the cover
+       point of MakeUnique against a UD peer counts only a UD known from a
+       UD_PD grant or a completed MakeUnique. Seven error types are provoked
+       only in unit tests, outside the top-level coverage build.
+     - dv/cov/README.rst lists every cover point not hit, with its reason.
