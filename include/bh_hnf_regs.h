@@ -49,6 +49,12 @@
  * Fields
  * ============================================================================= */
 
+/* VERSION: release 1.0 */
+#define BH_HNF_VERSION_MINOR_SHIFT       0u
+#define BH_HNF_VERSION_MINOR_MASK        0x0000FFFFu
+#define BH_HNF_VERSION_MAJOR_SHIFT       16u
+#define BH_HNF_VERSION_MAJOR_MASK        0xFFFF0000u
+
 /* CONFIG0 */
 #define BH_HNF_CONFIG0_NUM_RNF_SHIFT     0u
 #define BH_HNF_CONFIG0_NUM_RNF_MASK      0x000000FFu
