@@ -14,7 +14,7 @@ SystemVerilog for one 320 MHz clock on ASAP7.
 ## Block diagram
 
 ```
-                 requester port (RXREQ RXRSP RXDAT / TXRSP TXDAT TXSNP)
+        requester port (RXREQ RXRSP0 RXRSP1 RXDAT / TXRSP TXDAT TXSNP)
                                         |
                                +--------+--------+
                                |   bh_link_req   |  credits, FLITPEND, LINKACTIVE
@@ -28,8 +28,8 @@ SystemVerilog for one 320 MHz clock on ASAP7.
                                v      v   |   |
           +------------+  +------------+  |   |  +---------------+
           | bh_sf      |<>| bh_tracker |<-+---+->| bh_snp_engine |--> TXSNP
-          | 16 ways x  |  | 96+24 entr.|      |  | multicast,    |<-- SnpResp
-          | 4096 sets  |  | hazard CAM |      |  | collection    |
+          | 16 ways x  |  | 96+24 entr.|      |  | multicast,    |<-- SnpResp on
+          | 4096 sets  |  | hazard CAM |      |  | collection    |    RXRSP0/1, RXDAT
           +------------+  +-----+------+      |  +---------------+
                                 |  ^          |
           +-------------+       v  |          |
@@ -57,8 +57,11 @@ SystemVerilog for one 320 MHz clock on ASAP7.
 - Snoop filter of 16 ways by 4,096 sets in RAM macros, with a hashed index, presence vector, owner
   and dirty hints, pseudo-LRU victims and a busy-way mask for lookups in flight.
 - Link layer with up to 15 credits per channel, FLITPEND and the four-state LINKACTIVE handshake.
+  The requester port has two response channels (RXRSP0 and RXRSP1), so a warm filter, where every
+  read evicts and costs a SnpResp and a CompAck, still takes a read in every cycle. RXRSP1 can be
+  turned off for a partner with one response channel. Every output is driven from a flop.
 - Far atomics (AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare, all eight operations) run
-  next to the data buffer in a two-stage ALU, with the operand in a second buffer line of the
+  next to the data buffer in a three-stage ALU, with the operand in a second buffer line of the
   entry.
 - Request Retry with three credit types, QoS order and aging.
 - DataCheck generation and checking, Poison, DERR and NDERR propagation, and an error log with an
@@ -91,10 +94,23 @@ make ci
 
 It runs `make lint` (Verilator -Wall and slang at full and reduced size), `make test` (every unit
 and top-level test list in `dv/tests/cases`), `make elab` (no latch, combinational loop, undriven
-or multiply driven net), `make formal` (SymbiYosys proofs) and `make mutants` (the one-line faults
-of `dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of the tree). `make synth`,
-`make pnr` and `make model` run outside CI. The simulator, synthesis and the other flow tools are
-named only in `tools/`, whose README lists their versions and the step each runs.
+or multiply driven net), `make coverage` (line and branch coverage and the test plan's cover points,
+under Verilator), `make formal` (SymbiYosys proofs) and `make mutants` (the one-line faults of
+`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of the tree).
+
+The targets below run outside CI.
+
+| Target        | What it does                                                                 |
+|---------------|------------------------------------------------------------------------------|
+| `make synth`  | full-size synthesis and timing at the slow corner (`syn/README.rst`)          |
+| `make pnr`    | reduced-size synthesis, place and route, and the check of both corners        |
+| `make equiv`  | equivalence of the routed reduced-size netlist with the RTL                   |
+| `make gls`    | gate-level runs of the reduced-size netlist: reset from X and one random test |
+| `make soak`   | top-level random tests over many seeds, both sizes, two simulators            |
+| `make model`  | Murphi protocol and pipeline models                                           |
+
+The simulator, synthesis and the other flow tools are named only in `tools/`, whose README lists
+their versions and the step each runs.
 
 ## Measured results
 
@@ -103,13 +119,36 @@ Missed targets and failing tests are listed in `doc/known_issues.rst`.
 
 | Target                                                      | Goal            | Measured                         | Measured by |
 |-------------------------------------------------------------|-----------------|----------------------------------|-------------|
-| Accepted ReadShared to ReadNoSnp, filter miss, idle          | 6 cycles or less | 5 cycles                         | `make test` (top_latency_idle) |
-| Accepted ReadShared to forwarded snoop, single-owner hit, idle | 6 cycles or less | 5 cycles                       | `make test` (top_latency_idle) |
-| New request accepted, address-disjoint reads, memory latency 40, filter empty | 95% of cycles | 100%             | `make test` (top_accept_rate_empty) |
-| The same with every filter way valid                         | 95% of cycles   | 0.62% (missed; 0.48 evicting reads completed per cycle) | `make test` (top_accept_rate_full_filter) |
-| Retried request granted a P-credit at the saturation load    | 1,024 cycles    | 272 cycles worst, 262 for QoS 0 under a storm | `make test` (top_retry_bound, top_retry_storm) |
-| Full-size synthesis at 320 MHz, slow corner                  | no negative slack | -598 ps worst (missed), 493,278 cells | `make synth` |
-| Reduced-size place and route at 320 MHz                      | routed, no DRC, no negative slack | routed, 0 DRC, setup +318 ps, hold +4.7 ps | `make pnr` |
+| Accepted ReadShared to ReadNoSnp, filter miss, idle          | 6 cycles or less | 6 cycles from the RXREQ flit to MEM_TXREQFLITV | `make test` (top_latency_idle) |
+| Accepted ReadShared to forwarded snoop, single-owner hit, idle | 6 cycles or less | 6 cycles from the RXREQ flit to TXSNPFLITV | `make test` (top_latency_idle) |
+| New request accepted, address-disjoint reads, memory latency 40, filter empty | 95% of cycles | 100% (four requesters) | `make test` (top_accept_rate_empty) |
+| The same with every filter way valid                         | 95% of cycles   | 100%, 1.0 evicting reads completed per cycle | `make test` (top_accept_rate_full_filter) |
+| Retried request granted a P-credit at the saturation load    | 1,024 cycles    | 268 cycles worst, 263 for QoS 0 under a storm | `make test` (top_retry_bound, top_retry_storm) |
+| Full-size synthesis at 320 MHz, slow corner                  | no negative slack | -95 ps worst, 975 endpoints (missed; best run +39 ps), 501,210 cells | `make synth` |
+| Reduced-size place and route at 320 MHz, WC and BC corners   | routed, no DRC, no negative slack | routed, 0 DRC; setup +702 and +1,648 ps, hold +38 and +8.0 ps | `make pnr` |
+| Routed reduced-size netlist against the RTL                   | equal           | equal                            | `make equiv` |
+| Gate-level runs of the reduced-size netlist                  | known outputs after reset from X, random test passes | 25 control outputs known, seed 11 passed | `make gls` |
+| Line and branch coverage of the RTL                          | 90%             | COVERAGE_FIGURES | `make coverage` |
 
-The protocol and pipeline models run with `make model` (outside CI), and the proofs with
-`make formal`.
+The acceptance figures assume the partner rates of section 14.1 of the specification: the SN-F
+takes a read and delivers two DAT flits per cycle, and each RN-F takes one DAT flit and sends one
+RSP flit per cycle over both response channels. The latency is counted from the cycle of the
+RXREQ flit, and the flit leaves one cycle later than the plan of the architecture, which has
+it in cycle 5 (`doc/known_issues.rst`). The protocol and pipeline models run with `make model`
+(outside CI), and the proofs with `make formal`.
+
+## Release notes
+
+Release 1.0 (VERSION reads 0x00010000, major 1, minor 0) contains every unit and feature listed
+above. Against the previous state it adds the second requester response channel and its enable,
+flop-driven outputs with the LCRDV rule of section 4.2, three updates per cycle to one snoop
+context, two CompAcks per cycle, an age-ordered wait for back-invalidation entries, a registered
+stage 4 decision, a three-stage atomic ALU, a count of every error event, and fixes for a lost
+dirty write of an atomic over UDP data with an NDERR read and for an owner hint kept after a
+CleanShared or WriteCleanFull.
+
+For this release `make ci` (lint, test, elab, coverage, formal and mutants) passed on a clean
+clone, and `make synth`, `make pnr`, `make equiv` and `make gls` were run as `syn/README.rst`
+records. The full-size clock is missed by the last synthesis run, and the random soak
+(`make soak`) was run for 247 of its 4,500 runs only, before the last fixes. Both are listed in
+`doc/known_issues.rst`, which lists no known data corruption or hang.
