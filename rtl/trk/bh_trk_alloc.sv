@@ -171,8 +171,8 @@ module bh_trk_alloc
   end
 
   assign bi_reserved = s4_held;
-  assign free_next = free_count - BI_W'(bi_valid) + BI_W'(bi_retire_valid);
-  assign held_next = held_count + BI_W'(queue_pop) - BI_W'(s4_drop);
+  assign free_next = bi_valid ? free_take : free_keep;
+  assign held_next = s4_drop ? held_drop : held_keep;
   assign queue_next = queue_count + Q_W'(bi_wait_push) - Q_W'(queue_pop);
 
   // The back-invalidation start, the drop of a held entry and the queue push
