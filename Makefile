@@ -69,7 +69,7 @@ clean:
 # -----------------------------------------------------------------------------
 # Mutants (deliberate test bugs, each applied to a copy of the tree)
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?= link,regs,excl,admit,snp,sf,mem,ram,trk
+MUTANT_UNITS ?= link,regs,excl,admit,snp,sf,mem,ram,trk,dvm
 
 .PHONY: build-check mutants ci
 

@@ -55,6 +55,7 @@ UNITS = {
     "mem": ("rtl/mem", "mem"),
     "trk": ("rtl/trk", "trk"),
     "ram": ("rtl/ram", "sf"),
+    "dvm": ("rtl/dvm", "dvm"),
 }
 
 
