@@ -340,7 +340,12 @@ class bh_dvm_test;
       "perf_txsnp_busy":     test_busy();
       "perf_sync_merge":     test_sync_merge();
       "perf_retry_bound":    test_retry_bound();
-      default:               tb_error($sformatf("unknown test %s", cfg.test_name));
+      default: begin
+        bit found;
+        run_cover_test(cfg.test_name, found);
+        if (!found) run_more_test(cfg.test_name, found);
+        if (!found) tb_error($sformatf("unknown test %s", cfg.test_name));
+      end
     endcase
     env.sb.final_check();
   endtask
@@ -1378,5 +1383,11 @@ class bh_dvm_test;
     if (env.sb.grant_worst > cfg.retry_bound) tb_error("a retried DVMOp waited past the bound");
     check_log();
   endtask
+
+  // ===========================================================================
+  // Further scenarios
+  // ===========================================================================
+  `include "bh_dvm_test_cover.svh"
+  `include "bh_dvm_test_more.svh"
 
 endclass
