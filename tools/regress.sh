@@ -10,6 +10,8 @@
 # drawn with seed N instead of X.
 # SIM_CACHE names a folder where poppy keeps compiled designs between runs, and
 # SIM_THREADS caps its simulation and build threads per run.
+# STOP_ON_FAIL=1 launches no further test once one has failed; the tests
+# already running finish, and the tests never started are not counted.
 set -u
 build=${BUILD:-build/test}
 sim_options=()
@@ -19,7 +21,18 @@ timeout_s=${TEST_TIMEOUT:-900}
 filter=${TESTS:-}
 known_file=${KNOWN:-}
 jobs=${JOBS:-$(nproc)}
+stop_on_fail=${STOP_ON_FAIL:-0}
+stopped=0
 mkdir -p "$build"
+
+# True once a launched test has a failing result
+any_failed() {
+  local name
+  for name in "${names[@]}"; do
+    grep -qs '^FAIL' "$build/$name.result" && return 0
+  done
+  return 1
+}
 
 # One test: prints a result line into its own file
 run_one() {
@@ -56,9 +69,14 @@ for list in "$@"; do
     missing=$((missing + 1))
     continue
   fi
+  [ $stopped -eq 1 ] && break
   while read -r name flist top seed rest; do
     case "$name" in ""|\#*) continue ;; esac
     if [ -n "$filter" ] && ! [[ "$name" =~ $filter ]]; then continue; fi
+    if [ "$stop_on_fail" = 1 ] && [ ${#names[@]} -gt 0 ] && any_failed; then
+      stopped=1
+      break
+    fi
     rm -f "$build/$name.result"
     # shellcheck disable=SC2086
     run_one "$name" "$flist" "$top" "$seed" $rest &
@@ -98,5 +116,6 @@ if [ ${#names[@]} -eq 0 ]; then
   fail=$((fail + 1))
 fi
 [ $known -gt 0 ] && echo "$known known failures (doc/known_issues.rst)"
+[ $stopped -eq 1 ] && echo "stopped after the first failure"
 echo "${pass} passed, ${fail} failed"
 [ $fail -eq 0 ]
