@@ -8,6 +8,7 @@
   mutants.py run [--units u1,u2] [--ids M01,M02]        run rows against their tests
 """
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -19,6 +20,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 MAX_WAIVERS = 2
+# Each row runs its list with this many simulator jobs
+JOBS_PER_ROW = 2
 HEADER = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fault operators, tried in this order on a drawn line
@@ -215,6 +218,43 @@ def draw(args):
     print("added %d rows" % added)
 
 
+def run_row(row, work):
+    """Apply one row to its own copy and run its list; returns (status, label)."""
+    copy = os.path.join(work, row["id"])
+    if os.path.exists(copy):
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(copy, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    # The line is found by its text, nearest its drawn number, since
+    # later edits above it move it
+    places = [number for number, text in enumerate(lines) if text.rstrip("\n") == row["old"]]
+    if not places:
+        return "GONE", "%s %s:%s (run mutants.py redraw and commit the table)" % (
+            row["id"], row["file"], row["line"])
+    index = min(places, key=lambda number: abs(number + 1 - int(row["line"])))
+    lines[index] = row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    lists = [os.path.join("dv", "tests", "cases", row["test"] + ".list")]
+    build = subprocess.run(["make", "-s", "build-check", "CHECK_LISTS=" + " ".join(lists)],
+                           cwd=copy, capture_output=True, text=True)
+    if build.returncode != 0:
+        return "NO-BUILD", "%s %s:%s" % (row["id"], row["file"], row["line"])
+    # One failing test kills the row, so the rest of the list is not started
+    env = dict(os.environ, BUILD=os.path.join("build", "test"), KNOWN="", STOP_ON_FAIL="1",
+               JOBS=str(JOBS_PER_ROW))
+    result = subprocess.run(["bash", "tools/regress.sh"] + lists, cwd=copy, env=env,
+                            capture_output=True, text=True)
+    fails = [line for line in result.stdout.splitlines() if line.startswith("FAIL ")]
+    timed_out = fails and all("rc=124" in line for line in fails)
+    label = "%s %s:%d" % (row["id"], row["file"], index + 1)
+    if result.returncode != 0 and not timed_out:
+        return "KILLED", label
+    return ("TIMEOUT" if timed_out else "SURVIVED"), label
+
+
 def run(args):
     rows = read_table()
     if not args.units and not args.ids:
@@ -224,59 +264,33 @@ def run(args):
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    if not rows:
+        print("mutants: the selection holds no row")
+        return 1
     work = os.path.join(ROOT, "build", "mutants")
-    killed = survived = broken = 0
+    os.makedirs(work, exist_ok=True)
     waived = read_waivers()
     # Rows proved equivalent by eqy are not waivers; the rest are capped
     unproved = [ident for ident, reason in waived.items() if not reason.startswith("Equivalent:")]
     if len(unproved) > MAX_WAIVERS:
         print("mutants: %d waivers, at most %d are allowed" % (len(unproved), MAX_WAIVERS))
         return 1
-    for row in rows:
-        copy = os.path.join(work, row["id"])
-        if os.path.exists(copy):
-            shutil.rmtree(copy)
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(copy, row["file"])
-        with open(target) as handle:
-            lines = handle.readlines()
-        # The line is found by its text, nearest its drawn number, since
-        # later edits above it move it
-        places = [number for number, text in enumerate(lines) if text.rstrip("\n") == row["old"]]
-        if not places:
-            print("GONE %s %s:%s (run mutants.py redraw and commit the table)" %
-                  (row["id"], row["file"], row["line"]))
+    killed = survived = broken = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_row(row, work), rows))
+    for row, (status, label) in zip(rows, results):
+        if status in ("GONE", "NO-BUILD"):
             broken += 1
-            continue
-        index = min(places, key=lambda number: abs(number + 1 - int(row["line"])))
-        lines[index] = row["new"] + "\n"
-        with open(target, "w") as handle:
-            handle.writelines(lines)
-        lists = [os.path.join("dv", "tests", "cases", row["test"] + ".list")]
-        build = subprocess.run(["make", "-s", "build-check", "CHECK_LISTS=" + " ".join(lists)],
-                               cwd=copy, capture_output=True, text=True)
-        if build.returncode != 0:
-            print("NO-BUILD %s %s:%s" % (row["id"], row["file"], row["line"]))
-            broken += 1
-            continue
-        env = dict(os.environ, BUILD=os.path.join("build", "test"), KNOWN="")
-        result = subprocess.run(["bash", "tools/regress.sh"] + lists, cwd=copy, env=env,
-                                capture_output=True, text=True)
-        fails = [line for line in result.stdout.splitlines() if line.startswith("FAIL ")]
-        timed_out = fails and all("rc=124" in line for line in fails)
-        label = "%s %s:%d" % (row["id"], row["file"], index + 1)
-        if result.returncode != 0 and not timed_out:
+            print("%s %s" % (status, label))
+        elif status == "KILLED":
             killed += 1
             print("KILLED " + label)
-        elif row["id"] in waived and not timed_out:
+        elif status == "SURVIVED" and row["id"] in waived:
             print("WAIVED %s (%s)" % (label, waived[row["id"]]))
         else:
             survived += 1
-            print(("TIMEOUT " if timed_out else "SURVIVED ") + label)
+            print("%s %s" % (status, label))
     print("mutants: %d killed, %d survived, %d not built or gone" % (killed, survived, broken))
-    if not rows:
-        print("mutants: the selection holds no row")
-        return 1
     # A row that cannot run is no pass: the table must be redrawn first
     return 1 if survived or broken else 0
 
@@ -293,6 +307,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // JOBS_PER_ROW),
+                            help="rows run at once")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
