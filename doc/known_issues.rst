@@ -224,12 +224,6 @@ reasoning. None fails a test.
    * - DVM payload buffer
      - The node's RXDAT buffer keeps bytes 0 to 7 of each payload flit only.
      - The node reads no other byte (datasheet section 3.2).
-   * - DVM checker binds
-     - The link checker file binds to the slice's link units too, so a
-       simulator build of the node warns about two missing bind targets, and
-       slang needs them left out. rtl/bh_dvm.f holds no checker, so lint and
-       elaboration never read the checkers.
-     - The binds of the slice and the node share one file.
    * - repeated logic in the DVM node
      - The node's register block repeats the slice's error-log and
        interrupt logic (about 100 lines), and its checker repeats the link
