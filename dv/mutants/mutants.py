@@ -247,12 +247,17 @@ def run_row(row, work):
                JOBS=str(JOBS_PER_ROW))
     result = subprocess.run(["bash", "tools/regress.sh"] + lists, cwd=copy, env=env,
                             capture_output=True, text=True)
-    fails = [line for line in result.stdout.splitlines() if line.startswith("FAIL ")]
-    timed_out = fails and all("rc=124" in line for line in fails)
+    # Only a test that ran and failed kills a row: a missing list or a test
+    # without a result is no kill
+    failed = re.findall(r"^FAIL \S+ rc=(\d+) ", result.stdout, re.MULTILINE)
     label = "%s %s:%d" % (row["id"], row["file"], index + 1)
-    if result.returncode != 0 and not timed_out:
+    if any(code != "124" for code in failed):
         return "KILLED", label
-    return ("TIMEOUT" if timed_out else "SURVIVED"), label
+    if failed:
+        return "TIMEOUT", label
+    if result.returncode != 0:
+        return "NO-RUN", label
+    return "SURVIVED", label
 
 
 def run(args):
@@ -279,7 +284,7 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_row(row, work), rows))
     for row, (status, label) in zip(rows, results):
-        if status in ("GONE", "NO-BUILD"):
+        if status in ("GONE", "NO-BUILD", "NO-RUN"):
             broken += 1
             print("%s %s" % (status, label))
         elif status == "KILLED":
@@ -290,7 +295,7 @@ def run(args):
         else:
             survived += 1
             print("%s %s" % (status, label))
-    print("mutants: %d killed, %d survived, %d not built or gone" % (killed, survived, broken))
+    print("mutants: %d killed, %d survived, %d not built, not run or gone" % (killed, survived, broken))
     # A row that cannot run is no pass: the table must be redrawn first
     return 1 if survived or broken else 0
 
