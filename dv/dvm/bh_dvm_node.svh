@@ -264,7 +264,10 @@ class bh_dvm_node;
       flit.poison[POISON_W-1:1] = $urandom();
     end
     if (op.poison) flit.poison[0] = 1'b1;
-    if (op.bad_check) flit.data_check[$urandom_range(DVM_PAYLOAD_BYTES-1)] ^= 1'b1;
+    if (op.bad_check) begin
+      int flip_byte = $urandom_range(DVM_PAYLOAD_BYTES - 1);
+      flit.data_check[flip_byte] ^= 1'b1;
+    end
     mesh.send_dat(flit);
   endfunction
 

@@ -120,9 +120,10 @@ class bh_dvm_sb;
   function void sample ();
     // A P2 may wait while the TX link is out of RUN
     if (link_ctl != null && link_ctl.in_state != LINK_RUN) p2_credit_ok = 0;
+    // Same-cycle error events are logged in port order: RXREQ, RXRSP, RXDAT
     if (rxreq_vif.flitv === 1'b1) on_req(rxreq_vif.flit);
-    if (rxdat_vif.flitv === 1'b1) on_dat(rxdat_vif.flit);
     if (rxrsp_vif.flitv === 1'b1) on_snp_resp(rxrsp_vif.flit);
+    if (rxdat_vif.flitv === 1'b1) on_dat(rxdat_vif.flit);
     if (txsnp_vif.flitv === 1'b1 && $isunknown(txsnp_vif.flit))
       tb_error($sformatf("TXSNP: flit %h has unknown bits", txsnp_vif.flit));
     if (txrsp_vif.flitv === 1'b1 && $isunknown(txrsp_vif.flit))
