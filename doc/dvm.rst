@@ -989,9 +989,12 @@ handshake in OFF with SYSCOACK low, and returns every register to its reset
 value. Nothing of an operation survives.
 
 The outputs behave as the slice's do at reset (the Bhavnagar-HNF Interface
-Specification, section 13). Every output falls at the first rising edge of
-clk that samples rst_n low and stays low while rst_n is low, and prdata reads
-zero. A flit, APB access or SYSCOREQ change presented in a cycle whose closing
+Specification, section 13). The LCRDV, LINKACTIVEACK, LINKACTIVEREQ, FLITV,
+FLITPEND, TXSACTIVE, SYSCOACK, pready, pslverr and irq outputs fall at the
+first rising edge of clk that samples rst_n low and stay low while rst_n is
+low, and prdata reads zero from that edge. The flit buses come from registers
+without reset and hold their last value, or an unknown one after power-up,
+until a flit is sent, so they are valid only with their FLITV. A flit, APB access or SYSCOREQ change presented in a cycle whose closing
 edge samples rst_n low is ignored, so no port accepts a transfer while the
 node is in reset. In the first cycle after reset every link is in STOP. A flit
 presented in it finds no credit outstanding and is dropped and logged
