@@ -2,7 +2,7 @@
 # equiv.mk : eqcheck of the routed reduced-size netlist against the RTL
 # =============================================================================
 
-EQUIV_DIR      ?= $(BUILD)/equiv
+EQUIV_DIR      ?= $(FLOW_BUILD)/equiv
 EQUIV_NETLIST  ?= $(PNR_RESULTS)/6_final.v
 EQUIV_STAGES   ?= $(PNR_SYNTH)/stages
 EQUIV_WALL_S   ?= 3600
@@ -18,7 +18,7 @@ equiv:
 	@test -s $(EQUIV_STAGES)/ladder.txt || { echo "equiv: no synthesis stages in $(EQUIV_STAGES), run make synth-reduced"; exit 1; }
 	rm -rf $(EQUIV_DIR)
 	@mkdir -p $(EQUIV_DIR)/in/lib
-	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_F),$(REDUCED_PARAMS),$(EQUIV_DIR)/in) \
+	$(call SYNTH_CMD,$(SYNTH_TOP),$(SYNTH_F),$(FLOW_REDUCED),$(EQUIV_DIR)/in) \
 	  -ref $(EQUIV_DIR)/in/ref.v > $(EQUIV_DIR)/ref.log 2>&1 || { tail -n 20 $(EQUIV_DIR)/ref.log; exit 1; }
 	@test -s $(EQUIV_DIR)/in/ref.v || { echo "equiv: no reference written"; exit 1; }
 	cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/net.v

@@ -3,11 +3,41 @@
 # =============================================================================
 
 BUILD          ?= build
-SYNTH_DIR      ?= $(BUILD)/synth
-SYNTH_TOP      ?= bh_hnf
-SYNTH_F        ?= rtl/bh_hnf.f
+
+# =============================================================================
+# Flow top
+# =============================================================================
+# The slice by default, the DVM node with FLOW_TOP=bh_dvm. Each top has its
+# own file list, constraints, layout config, reduced size and build folders.
+FLOW_TOP       ?= bh_hnf
+
+ifeq ($(FLOW_TOP),bh_hnf)
+  FLOW_F        = rtl/bh_hnf.f
+  FLOW_SDC      = syn/bh_hnf.sdc
+  FLOW_CONFIG   = syn/config.mk
+  FLOW_NICKNAME = bh_hnf_reduced
+  FLOW_BUILD    = $(BUILD)
+  FLOW_REDUCED  = $(REDUCED_PARAMS)
+  FLOW_MACROS   = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+                  fakeram7_64x256 fakeram7_256x256 \
+                  fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+else ifeq ($(FLOW_TOP),bh_dvm)
+  FLOW_F        = rtl/bh_dvm.f
+  FLOW_SDC      = syn/bh_dvm.sdc
+  FLOW_CONFIG   = syn/dvm_config.mk
+  FLOW_NICKNAME = bh_dvm_reduced
+  FLOW_BUILD    = $(BUILD)/dvm
+  FLOW_REDUCED  = $(DVM_REDUCED_PARAMS)
+  FLOW_MACROS   =
+else
+  $(error FLOW_TOP is $(FLOW_TOP), which is neither bh_hnf nor bh_dvm)
+endif
+
+SYNTH_DIR      ?= $(FLOW_BUILD)/synth
+SYNTH_TOP      ?= $(FLOW_TOP)
+SYNTH_F        ?= $(FLOW_F)
 SYNTH_PARAMS   ?=
-SYNTH_SDC      ?= syn/bh_hnf.sdc
+SYNTH_SDC      ?= $(FLOW_SDC)
 SYNTH_THREADS  ?= 4
 SYNTH_MEM_BITS ?= 4096
 SYNTH_HIER     ?= 0
@@ -26,10 +56,8 @@ SYNTH_STD_LIBS := \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 
 # Macros behind rtl/ram, read last because their Liberty counts in ns
-SYNTH_MACROS   := fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
-                  fakeram7_64x256 fakeram7_256x256 \
-                  fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
-SYNTH_MACRO_LIBS := $(foreach macro,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+SYNTH_MACROS   ?= $(FLOW_MACROS)
+SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 
 # Same barred cells as the platform, so the router gets none of them
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
