@@ -14,12 +14,17 @@ BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 # -----------------------------------------------------------------------------
 # Inputs
 # -----------------------------------------------------------------------------
+# Every line of the data is a comment or a point, and anything else means the
+# file was cut short or the format changed, so it stops the report.
 def read_points(data_file):
     pattern = re.compile(r"^C '(.*)' (\d+)$")
-    for line in Path(data_file).read_text(errors="replace").splitlines():
+    text = Path(data_file).read_text(errors="replace")
+    for number, line in enumerate(text.splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
         match = pattern.match(line)
         if not match:
-            continue
+            raise SystemExit(f"FAIL {data_file}:{number}: line not understood")
         fields = {}
         for item in match.group(1).split("\x01"):
             if "\x02" in item:
@@ -40,6 +45,8 @@ def source_lines(fields):
 
 
 def read_waivers(waiver_file):
+    if not Path(waiver_file).is_file():
+        raise SystemExit(f"FAIL {waiver_file}: no such waiver file")
     waivers = []
     for number, line in enumerate(Path(waiver_file).read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
@@ -53,10 +60,28 @@ def read_waivers(waiver_file):
     return waivers
 
 
+# Source files that the report covers, as they stand in the tree
+class Scope:
+    def __init__(self, prefix, skips):
+        self.prefix = prefix
+        self.skips = [re.compile(skip) for skip in skips]
+
+    def holds(self, file_name):
+        return file_name.startswith(self.prefix) and \
+            not any(skip.fullmatch(file_name) for skip in self.skips)
+
+    def files(self):
+        root = Path(self.prefix)
+        names = [str(path) for path in root.rglob("*") if path.is_file()]
+        return [name for name in names if self.holds(name)]
+
+
 # -----------------------------------------------------------------------------
-# Summary
+# Cover points
 # -----------------------------------------------------------------------------
 def read_cover_waivers(waiver_file):
+    if not Path(waiver_file).is_file():
+        raise SystemExit(f"FAIL {waiver_file}: no such cover waiver file")
     waivers = []
     for number, line in enumerate(Path(waiver_file).read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
@@ -70,13 +95,13 @@ def read_cover_waivers(waiver_file):
 
 
 # Bins of the test plan's cover groups: each is hit or waived with a reason
-def report_cover_points(data_file, waiver_file, listing):
+def report_cover_points(data_file, source, waiver_file, listing):
     bins = defaultdict(int)
     for fields, count in read_points(data_file):
-        if fields.get("t") == "covergroup" and fields.get("f", "").startswith("dv/cov/"):
+        if fields.get("t") == "covergroup" and re.fullmatch(source, fields.get("f", "")):
             bins[fields["h"]] += count
     if not bins:
-        print("FAIL no cover group bins reported")
+        print(f"FAIL no cover group bins reported from {source}")
         return 1
     waivers = read_cover_waivers(waiver_file)
     groups = defaultdict(lambda: [0, 0, 0])
@@ -99,8 +124,11 @@ def report_cover_points(data_file, waiver_file, listing):
             print(f"FAIL cover point {name} not hit and not waived")
             status = 1
     print(f"{'cover group':<20} {'hit':>5} {'waived':>7} {'bins':>5}")
-    for group, (hit, total, waived_count) in sorted(groups.items()):
-        print(f"{group:<20} {hit:>5} {waived_count:>7} {total:>5}")
+    total = [0, 0, 0]
+    for group, (hit, count, waived_count) in sorted(groups.items()):
+        print(f"{group:<20} {hit:>5} {waived_count:>7} {count:>5}")
+        total = [total[0] + hit, total[1] + count, total[2] + waived_count]
+    print(f"{'total':<20} {total[0]:>5} {total[2]:>7} {total[1]:>5}")
     # A waived bin that is now hit is good news, so it is reported, not failed
     for waiver in waivers:
         if not waiver["used"]:
@@ -111,22 +139,49 @@ def report_cover_points(data_file, waiver_file, listing):
     return status
 
 
+# -----------------------------------------------------------------------------
+# Lines and branches
+# -----------------------------------------------------------------------------
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--title", default="RTL", help="block named in the heading")
+    parser.add_argument("--scope", default="rtl/", help="path prefix of the counted sources")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="sources under the scope that are not counted (regex)")
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--units", required=True, help="units that must report")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--uncovered", help="write uncovered lines here")
     parser.add_argument("--cover-waivers", help="cover point waivers; checks the cover groups")
+    parser.add_argument("--cover-source", default="dv/cov/.*",
+                        help="files of the cover groups (regex)")
     parser.add_argument("--cover-list", help="write every cover bin here")
     parser.add_argument("data")
     args = parser.parse_args()
 
-    waivers = read_waivers(args.waivers)
+    print(f"==== {args.title} coverage ====")
+    if not Path(args.data).is_file():
+        print(f"FAIL {args.data}: no coverage data")
+        return 1
+
+    # Waivers apply to a report only when they name one of its files, so that
+    # both blocks can share one waiver file and each still checks its own. A
+    # waiver that names no file of the tree at all fails in every report.
+    scope = Scope(args.scope, args.skip)
+    files = scope.files()
+    tree = Scope(args.scope.split("/")[0] + "/", []).files()
+    status = 0
+    waivers = []
+    for waiver in read_waivers(args.waivers):
+        if any(re.fullmatch(waiver["file"], name) for name in files):
+            waivers.append(waiver)
+        elif not any(re.fullmatch(waiver["file"], name) for name in tree):
+            print(f"FAIL {waiver['where']}: waiver names no source file")
+            status = 1
     sources = {}
 
     def text_of(file_name, line):
@@ -143,12 +198,12 @@ def main():
                 return True
         return False
 
-    # Points of rtl/ merged over instances and builds
+    # Points of the scope merged over instances and builds
     line_hits = defaultdict(int)
     branch_hits = defaultdict(int)
     for fields, count in read_points(args.data):
         file_name = fields.get("f", "")
-        if not file_name.startswith("rtl/"):
+        if not scope.holds(file_name):
             continue
         for line in source_lines(fields):
             line_hits[(file_name, line)] += count
@@ -180,7 +235,6 @@ def main():
                 f"{file_name}:{line}: [{kind}] {text_of(file_name, line).strip()}")
 
     # Table
-    status = 0
     print(f"{'unit':<8} {'lines':^13} {'line %':>7} {'branches':^13} {'branch %':>9}")
     grand = [0, 0, 0, 0, 0]
     for unit in sorted(set(totals) | set(args.units.split())):
@@ -209,13 +263,14 @@ def main():
         print(f"uncovered points listed in {args.uncovered}")
 
     if min(line_pct, branch_pct) < args.min:
-        print(f"FAIL coverage below {args.min:.0f}%: "
+        print(f"FAIL {args.title} coverage below {args.min:.0f}%: "
               f"lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
         status = 1
     else:
-        print(f"PASS coverage lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+        print(f"PASS {args.title} coverage lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
     if args.cover_waivers:
-        status |= report_cover_points(args.data, args.cover_waivers, args.cover_list)
+        status |= report_cover_points(args.data, args.cover_source, args.cover_waivers,
+                                      args.cover_list)
     return status
 
 

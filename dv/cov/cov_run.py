@@ -97,22 +97,26 @@ def build(build_dir, file_list, top, params, make_jobs, log):
     text = " ".join(command)
     command += ["-j", str(make_jobs)]
     if binary.exists() and stamp.exists() and stamp.read_text() == text and \
-            not sources_changed(build_dir, binary):
+            not sources_changed(build_dir, stamp):
         return True, 0.0
     start = time.time()
+    stamp.unlink(missing_ok=True)
     with open(log, "w") as out:
         result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT)
     if result.returncode == 0:
+        # The stamp carries the start time, so that a source edited while
+        # the build ran makes the next run build again.
         stamp.write_text(text)
+        os.utime(stamp, (start, start))
     return result.returncode == 0, time.time() - start
 
 
 # Sources that Verilator read for a build, from its dependency file
-def sources_changed(build_dir, binary):
+def sources_changed(build_dir, stamp):
     deps = list(build_dir.glob("*__ver.d"))
     if not deps:
         return True
-    built = binary.stat().st_mtime
+    built = stamp.stat().st_mtime
     text = deps[0].read_text().replace("\\\n", " ")
     inputs = text.split(":", 1)[1].split() if ":" in text else []
     return any(not Path(name).exists() or Path(name).stat().st_mtime > built
@@ -155,6 +159,7 @@ def main():
     parser.add_argument("lists", nargs="+")
     args = parser.parse_args()
 
+    started = time.time()
     tests = read_lists(args.lists)
     selection = read_selection(args.select)
     known = set(read_selection(args.known)) if args.known else set()
@@ -179,7 +184,11 @@ def main():
     for name in selection:
         file_list, top, seed, options = tests[name]
         file_list = swaps.get(file_list, file_list)
-        params, plusargs = split_options(options)
+        try:
+            params, plusargs = split_options(options)
+        except ValueError as error:
+            print(f"FAIL {name}: {error}", flush=True)
+            return 1
         key = build_name(file_list, top, params)
         builds[key] = (file_list, top, params)
         runs.append((name, key, seed, plusargs))
@@ -241,7 +250,8 @@ def main():
                 failures += 1
 
     print(f"coverage runs: {len(runs)} selected, {failures} failed, "
-          f"{known_failures} known failures (doc/known_issues.rst)", flush=True)
+          f"{known_failures} known failures (doc/known_issues.rst), "
+          f"{time.time() - started:.0f}s", flush=True)
     return 1 if failures else 0
 
 
