@@ -1,5 +1,7 @@
 -f rtl/bh_dvm.f
 -f rtl/dvm/dvm_chk.f
+-f dv/unit/formal_sva/bh_sva_dvm_sysco.f
+-f dv/unit/formal_sva/bh_sva_dvm_core_ports.f
 +incdir+dv/tb
 +incdir+dv/dvm
 dv/tb/bh_tb_chan_if.sv

@@ -9,4 +9,6 @@ rtl/intf/bh_dvm_dom_if.sv
 rtl/intf/bh_dvm_cfg_if.sv
 -f rtl/dvm/core.f
 -f rtl/dvm/core_chk.f
+dv/unit/formal_sva/bh_sva_dvm_sync.sv
+-f dv/unit/formal_sva/bh_sva_dvm_core_ports.f
 dv/unit/dvm_core/tb_dvm_core.sv

@@ -1,0 +1,3 @@
+dv/unit/formal_sva/bh_sva_dvm_sync.sv
+dv/unit/formal_sva/bh_sva_dvm_sysco.sv
+dv/unit/formal_sva/bh_sva_dvm_sysco_bind.sv
