@@ -16,7 +16,8 @@ BUILD       ?= build
 RTL_F       := rtl/bh_hnf.f
 DVM_F       := rtl/bh_dvm.f
 MODELS_F    := dv/models/models.f
-TEST_LISTS  ?= $(sort $(wildcard dv/tests/cases/*.list))
+# The top-level list holds the longest runs, so it starts first
+TEST_LISTS  ?= dv/tests/cases/top.list $(filter-out dv/tests/cases/top.list,$(sort $(wildcard dv/tests/cases/*.list)))
 KNOWN_FAILS := dv/tests/known_failures.txt
 
 # Shipped builds: full and reduced size
