@@ -321,7 +321,7 @@ that review. Items S1 and S2 were found while the datasheet of the node was
 written, and item S3 is a counterexample of the Sync model. The datasheet
 (the Bhavnagar DVM Node Datasheet) states every fix. The tests named below
 are in the node's test lists (dv/tests/cases/dvm.list and dvm_core.list) and
-pass in make test. The Sync model runs in make model, outside CI.
+pass in make test. The proofs run in make formal (formal/README.rst). The Sync model runs in make model, outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -346,8 +346,8 @@ pass in make test. The Sync model runs in make model, outside CI.
        a snapshot bit clears when that operation frees its entry, never on a
        later use of the index (datasheet sections 3.3 and 7.2).
      - dvm_d1_payload_order, Sync model (make model, fails with
-       SNAPSHOT_ALL false)
-     - test passes, model passes
+       SNAPSHOT_ALL false), the Sync barrier proof (make formal-dvm_sync)
+     - test passes, model passes, proof passes
    * - D2
      - R sends X and then a Sync without waiting. The mesh, or the retry
        order when X is retried and the Sync spends R's PCrdGrant, puts the
@@ -392,8 +392,10 @@ pass in make test. The Sync model runs in make model, outside CI.
        strap marks which), ANDed with an enable mask. SYSCOACK falls only
        after every broadcast that captured the node has its answer, and
        every SYSCOACK is low after reset (datasheet section 6).
-     - dvm_d5_sysco_traffic, dvm_sysco_rejoin. The SYSCOACK proof is not written yet
-     - test passes, proof open
+     - dvm_d5_sysco_traffic, dvm_sysco_rejoin, the SYSCOACK proof
+       (make formal-dvm_sysco, unbounded) and its simulator twin, bound
+       into every top-level test of the node
+     - test passes, proof passes
    * - N1
      - An operation whose requester is the only member, or a Sync group that
        captures no target, has no answer to wait for and never completes.
