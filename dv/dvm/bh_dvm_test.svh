@@ -168,17 +168,21 @@ class bh_dvm_test;
     env.apb.expect_read(DVM_REG_STATUS, 32'h33FF, 32'h3000, "STATUS");
   endtask
 
-  task automatic wait_quiet(string what, int limit = 200000);
-    int waited;
-    int calm;
+  // A phase may run as long as the whole test (+CYCLE_LIMIT) unless a
+  // shorter limit is given
+  task automatic wait_quiet(string what, longint limit = 0);
+    longint waited;
+    longint bound;
+    int     calm;
+    bound  = limit > 0 ? limit : cfg.cycle_limit;
     waited = 0;
     calm   = 0;
     while (calm < 8) begin
       cycles(1);
       waited++;
       calm = env.quiet() ? calm + 1 : 0;
-      if (waited == limit) begin
-        tb_error($sformatf("%s: still busy after %0d cycles", what, limit));
+      if (waited == bound) begin
+        tb_error($sformatf("%s: still busy after %0d cycles", what, bound));
         return;
       end
     end
