@@ -47,6 +47,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export TNS_END_PERCENT   = 100
 
+# Hold repair aims 10 ps above zero, because detailed-route extraction moved a
+# repaired macro write-data pin at the fast corner to -0.45 ps
+export HOLD_SLACK_MARGIN = 10
+
 # =============================================================================
 # Sign-off reports
 # =============================================================================
