@@ -29,6 +29,8 @@ class bh_dvm_sysco;
   node_vec_t           req_now;
   node_vec_t           req_driven;
   node_vec_t           rejoin;
+  node_vec_t           req_owed;
+  node_vec_t           req_fell;
   int                  rejoins;
   int                  rise_worst;
   int                  fall_worst;
@@ -57,6 +59,8 @@ class bh_dvm_sysco;
     req_now    = '0;
     req_driven = '0;
     rejoin     = '0;
+    req_owed   = '0;
+    req_fell   = '0;
     churn_on   = 0;
     foreach (by_id[k]) by_id[k].powered = 0;
     vif.syscoreq <= '0;
@@ -114,14 +118,23 @@ class bh_dvm_sysco;
       ack_bit = ack[n];
       if (ack_bit != ack_last[n]) begin
         ref_model.note_ack(n, ack_bit);
-        if (ack_bit && !req_now[n])
-          tb_error($sformatf("SYSCOACK[%0d] rose while SYSCOREQ is low", n));
+        if (ack_bit && !req_owed[n])
+          tb_error($sformatf("SYSCOACK[%0d] rose with no request since it was last low", n));
+        if (ack_bit) begin
+          req_owed[n] = 0;
+          req_fell[n] = 0;
+        end
         if (!ack_bit && req_now[n] && !rejoin[n])
           tb_error($sformatf("SYSCOACK[%0d] fell while SYSCOREQ is high", n));
         if (ack_bit && !cfg.strap[n])
           tb_error($sformatf("SYSCOACK[%0d] rose for a NodeID outside the strap", n));
         ack_last[n] = ack_bit;
       end
+
+      // A request sampled high in OFF, or raised again after it fell in ON,
+      // is owed a rise even if it falls before the acknowledge rises
+      if (vif.syscoreq[n] === 1'b1 && (!ack_bit || req_fell[n])) req_owed[n] = 1;
+      if (vif.syscoreq[n] !== 1'b1 && ack_bit) req_fell[n] = 1;
 
       // Random churn of the nodes that take part in it
       if (churn_on && cfg.churn_pct > 0 && by_id.exists(
