@@ -349,6 +349,7 @@ class bh_dvm_test;
         run_cover_test(cfg.test_name, found);
         if (!found) run_more_test(cfg.test_name, found);
         if (!found) run_line_test(cfg.test_name, found);
+        if (!found) run_review_test(cfg.test_name, found);
         if (!found) tb_error($sformatf("unknown test %s", cfg.test_name));
       end
     endcase
@@ -1395,5 +1396,6 @@ class bh_dvm_test;
   `include "bh_dvm_test_cover.svh"
   `include "bh_dvm_test_more.svh"
   `include "bh_dvm_test_lines.svh"
+  `include "bh_dvm_test_review.svh"
 
 endclass
