@@ -318,10 +318,12 @@ The plan of the DVM node was checked in the same way before its design work,
 against the requirements, the plan of the slice and the DVM section of the
 AMBA CHI overview article (Japanese). Items D1 to D5 and N1 to N3 come from
 that review. Items S1 and S2 were found while the datasheet of the node was
-written, and item S3 is a counterexample of the Sync model. The datasheet
+written, and item S3 is a counterexample of the Sync model. Items C1 and C2
+come from a later case-by-case review of the node's RTL against its
+datasheet, by a reviewer who had no part in the design. The datasheet
 (the Bhavnagar DVM Node Datasheet) states every fix. The tests named below
-are in the node's test lists (dv/tests/cases/dvm.list and dvm_core.list) and
-pass in make test. The proofs run in make formal (formal/README.rst). The Sync model runs in make model, outside CI.
+are in the node's test lists (dv/tests/cases/dvm*.list) and pass in make
+test, except the two of C1 and C2, which are listed as known failures. The proofs run in make formal (formal/README.rst). The Sync model runs in make model, outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -459,3 +461,30 @@ pass in make test. The proofs run in make formal (formal/README.rst). The Sync m
      - dvm_s3_leave_domain, dvm_d5_sysco_traffic (leaving target), Sync
        model (make model, fails with LEAVE_PERFORMS false)
      - test passes, model passes
+   * - C1
+     - Nodes 0 and 2 are members. Node 1 sends a TLBI and a Sync. After the
+       TLBI's broadcast has captured node 0, software clears node 0's ENABLE
+       bit, which the rule of that time allowed because node 0 held nothing.
+       Node 0 answers the TLBI before finishing it, the Sync broadcast leaves
+       node 0 out, and the Sync completes while node 0 still holds the
+       translation.
+     - high
+     - Software clears an ENABLE bit only while the node is out of the
+       domain or while no requester has a DVMOp outstanding (datasheet
+       section 6.2). No design change.
+     - dvm_review_enable_edge drives the sequence that the rule now forbids
+       and fails, as listed in the known issues
+     - rule added, test kept failing
+   * - C2
+     - Node 1 sends X to nodes 0 and 2. Node 0 answers X before finishing it
+       and then sends a Sync of its own. The group holds node 0's Sync only,
+       so the broadcast leaves node 0 out, and the Comp reaches node 0 while
+       X is unfinished there.
+     - medium
+     - A requester that is also a target finishes every operation that it
+       has answered before it sends a Sync (datasheet section 9.1). The
+       alternative, a Sync broadcast that never leaves its requester out,
+       costs one pair per Sync and departs from the node's plan.
+     - dvm_review_self_sync drives the sequence that the rule now forbids
+       and fails, as listed in the known issues
+     - rule added, test kept failing

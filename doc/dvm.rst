@@ -200,7 +200,8 @@ NonCopyBackWrData and LCrdReturn, names nothing that the node waits for
 In the tables below R is the requester, T its TxnID, M is node_id, D is the
 index of the entry that serves the operation, O is a target and C is a snoop
 context: D for a non-sync operation and DVM_ENTRIES for the Sync broadcast.
-Every flit that the node sends carries SrcID M. Fields that a message does not
+Every flit that the node sends carries SrcID M, except LCrdReturn, whose
+fields other than the opcode are zero. Fields that a message does not
 list are zero when the node sends them and are ignored when it receives them,
 TgtID included.
 
@@ -524,12 +525,14 @@ ENABLE0 to ENABLE3 is set. MEMBER0 to MEMBER3 show the member vector. A
 change of SYSCOREQ, SYSCOACK or ENABLE reaches the member vector within two
 cycles.
 
-Software clears the ENABLE bit of a node only while that node holds no
-operation that it has answered and not yet finished, for example after the
-node has left the domain, or while no DVM traffic is in flight. A Sync
+Software clears the ENABLE bit of a node only while that node is out of the
+domain (SYSCOACK low), or while no requester has a DVMOp outstanding. A
+broadcast that captured the node before the write still reaches it, and the
+node may answer it before the invalidation is finished (section 9.2). A Sync
 broadcast that starts after the write leaves the node out, as it does a node
-that drops SYSCOREQ (section 9.2), so the Sync cannot wait for that node's
-unfinished operations.
+that drops SYSCOREQ, so the Sync cannot wait for that node's unfinished
+operations. A node that merely holds no answered and unfinished operation at
+the time of the write is therefore not safe to remove.
 
 Each broadcast captures the member vector once, when it starts, and walks that
 copy. Each context keeps the set of captured targets that still owe an
@@ -759,6 +762,11 @@ an action.
      - The Comp of a Sync means that every operation it covers is finished at
        every target. The Comp of a non-sync operation means only that its
        snoops were answered, or, with early Comp, that the node holds it.
+   * - own Sync
+     - A requester that is also a target finishes every non-sync operation
+       that it has answered before it sends a Sync. A group that holds Syncs
+       of that requester only is not broadcast to it (section 7.3), so
+       nothing else makes it finish them before the Comp.
    * - retry
      - Resend with AllowRetry 0 after a PCrdGrant, or give the credit back
        with PCrdReturn. Requesters accept PCrdGrant and RetryAck in either
@@ -974,8 +982,8 @@ Bhavnagar-HNF Interface Specification, section 12.3. Of several events in one
 cycle the one with the lowest type is captured, and between events of equal
 type the first in the order link, RXREQ, RXRSP, RXDAT.
 
-A write to CTRL.EARLY_COMP applies to payloads that arrive from the second
-cycle after the write. A write to ENABLE applies as section 6.2 states, and a
+A write to CTRL.EARLY_COMP applies to every payload whose FLITV falls in the
+access phase of the write or later, and not to one received earlier. A write to ENABLE applies as section 6.2 states, and a
 change of AGING.THRESHOLD from the next cycle. CTRL.TX_DEACT behaves as
 CTRL.REQ_TX_DEACT of the slice.
 
