@@ -12,30 +12,73 @@ test unless an item names another run. An item leaves the list when the test
 or run that shows it passes. Failing tests stay in the suite and are named in
 dv/tests/known_failures.txt, so that make test reports them without failing.
 
-No test of the suite fails. Every target of the slice's section 14 and every
-figure of the node's section 13 is met, and full-size synthesis of the slice
-meets the clock (section 3). No data corruption or hang is known. The other
-items below are runs that were not made in full, the sign-off work of the DVM
-node that is still to come, and weaknesses that no test shows as a failure.
+Three tests of the suite fail and are listed in section 2. Every target of
+the slice's section 14 and every figure of the node's section 13 is met, and
+full-size synthesis meets the clock for both blocks (section 3). No data
+corruption or hang is known while the partners keep the obligations of the
+datasheets. The other items below are runs that were not made in full, and
+weaknesses that no test shows as a failure.
 
 2 Failing tests
 ===============
 
-None. dv/tests/known_failures.txt is empty.
+The tests below fail and are named in dv/tests/known_failures.txt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Failure
+     - Reason
+   * - top_wuptl_full_cover_s1014
+     - A WriteUniquePtl over a line held in UDP elsewhere, whose own bytes
+       and the snooped bytes together cover the line, is written to memory
+       with WriteNoSnpPtl and every byte enabled. Section 5.6 of the
+       specification asks for WriteNoSnpFull. The memory content is right.
+       Found by the soak (dv/soak/README.rst, section 3.2).
+     - The tracker chooses the memory opcode from the snoop data alone,
+       before the requester's byte enables arrive. A fix needs the data
+       path to tell the tracker that the merged line is full, which
+       changes the slice after its sign-off runs of this release.
+   * - dvm_review_enable_edge
+     - Software clears the ENABLE bit of a node after a TLBI has captured
+       it, the node answers the TLBI before finishing it, and the Sync
+       broadcast leaves the node out, so the Sync completes while the node
+       still holds the translation.
+     - The test drives a sequence that datasheet section 6.2 now forbids
+       (review item C1). It is kept to show what breaking the rule does. A
+       design that also sends a Sync to every node that a covered broadcast
+       captured would not need the rule.
+   * - dvm_review_self_sync
+     - A node answers another requester's TLBI before finishing it and then
+       sends a Sync of its own. The group holds that Sync only, so the
+       broadcast leaves the node out and the Sync completes while the TLBI is
+       unfinished there.
+     - The test drives a sequence that datasheet section 9.1 now forbids
+       (review item C2). A Sync broadcast that never leaves its requester
+       out would remove the rule at the cost of one pair per Sync.
 
 3 Targets and departures
 ========================
 
 Full-size synthesis of the slice at 320 MHz, slow corner, has no failing
-endpoint on the final RTL: +104 ps worst slack by the path report and +116 ps
-by the layout estimate, 509,639 cells (make synth, two runs, figures in
-syn/README.rst). The same logic missed by up to -119 ps earlier in this
-release, before the tracker's atomic pair test and retire mask were
-registered, so the margin of about 100 ps is what separates the two. A second
-timing run on the same netlist puts the path from the requester RXDAT head to
-the data buffer's poison bits at -128 ps, where the path report of synthesis
-gives +104 ps. Sign-off uses the path report, and that path is listed here
-because the two disagree.
+endpoint on the RTL of release 1.1: +104 ps worst slack by the path report and
++46 ps by the layout estimate, 509,525 cells (make synth, two runs, figures in
+syn/README.rst). The estimate was +116 ps on release 1.0.1, whose RTL differs
+only in the value of the VERSION register, so the estimate moves by about
+70 ps between netlists that are nearly the same. Its worst path now runs from
+the tracker's replay valid to the filter's stage 3 forwarding entries. The
+logic missed by up to -119 ps earlier in release 1.0.1, before the tracker's
+atomic pair test and retire mask were registered. An earlier timing run of
+the release 1.0.1 netlist put the path from the requester RXDAT head to the
+data buffer's poison bits at -128 ps, and its method was not recorded. A
+static timing run of the release 1.1 netlist without wire parasitics gives
++830 ps on that path, and the path report +104 ps, so the -128 ps was not
+reproduced.
+
+The DVM node meets the clock at full size with +348 ps by the path report
+and +301 ps by the layout estimate (make synth FLOW_TOP=bh_dvm, two runs).
 
 The pipeline departs from the plan of the architecture in one place, given
 below, while the latency target is met.
@@ -77,7 +120,11 @@ The runs below were made only in part, or not at all.
      - State
      - Reason
    * - random soak (make soak)
-     - One batch ran seeds 1001 to 1009 of every row, size and simulator,
+     - A third batch on release 1.1 ran seeds 1012 to 1017 of every row at
+       both sizes in the simulator and part of seed 1018, 510 runs, with one
+       failure (section 2). The DVM node's soak list ran 332 runs in both
+       simulators with no failure (dv/dvm/README.rst, section 6).
+       One batch ran seeds 1001 to 1009 of every row, size and simulator,
        and seed 1010 of four rows: 1,077 of the 5,900 runs, on a tree that
        held neither the write-data queue fix nor the NDERR merge fix. Its 8
        failures were one slice fault (memory RXRSP held while the memory TX
@@ -89,7 +136,10 @@ The runs below were made only in part, or not at all.
        seeds per row, and Verilator on the final RTL, are still to be run.
    * - unbounded proofs
      - The snoop engine (14 cycles), admission (9 cycles) and tracker
-       (15 and 26 cycles) proofs are bounded. The admission depth does not
+       (15 and 26 cycles) proofs are bounded. The DVM node's completion
+       bound of 28 cycles is proved by BMC to depth 40, at two entries only;
+       PDR did not close on it, and at four entries neither method finished
+       in 9 minutes. The admission depth does not
        reach a credit spent after its grant, which the simulator twin
        fv_admit_1 checks instead. The tracker completion bound of 16 cycles
        is argued, not proved (formal/README.rst).
@@ -99,23 +149,15 @@ The runs below were made only in part, or not at all.
        unit checkers and the filter-superset check, and run one seed.
      - No SDF flow was set up.
    * - full-size layout
-     - Only the reduced size is placed and routed. The full size is
-       synthesized and timed (make synth).
+     - make pnr places and routes the reduced size of both blocks. The full
+       size of the slice is synthesized and timed (make synth). The full
+       size of the DVM node was placed and routed once by hand with the same
+       targets and passed (syn/README.rst, section 6), but make pnr does not
+       run it.
      - Past 40,000 cells the layout runs at reduced size, as the
-       requirements allow.
-   * - sign-off of the DVM node
-     - make coverage, make formal and make mutants cover the slice only. The
-       node has no proofs, no mutant rows and no coverage figures yet, and
-       make synth, make pnr, make equiv and make gls have not been run for
-       bh_dvm. During design one full-size synthesis of bh_dvm
-       (make synth SYNTH_TOP=bh_dvm SYNTH_F=rtl/bh_dvm.f) gave about 90,400
-       cells and no negative slack.
-     - This is the next piece of work on the node.
-   * - Verilator runs of the DVM testbench
-     - The node's testbench was built and run in Verilator by hand (41 of the
-       42 list lines of that time passed, the random-start row cannot run
-       there), but no make target runs it.
-     - It belongs with the node's coverage build.
+       requirements allow. The DVM node is 55,674 cells even at its reduced
+       size, because its P-credit ledger keeps a record for each of the 128
+       NodeIDs whatever DVM_ENTRIES is.
 
 5 Weaknesses
 ============
@@ -169,11 +211,13 @@ reasoning. None fails a test.
        cycle after the event, so it assumes the entry keeps its line for
        that cycle.
      - An entry holds its line until it retires, which takes longer.
-   * - hold slack of the reduced layout
-     - The fast corner's hold slack is +0.12 ps in the layout of the final
-       RTL (make pnr), against +6.5 to +8.0 ps in earlier layouts of this
-       release.
-     - syn/config.mk sets no hold slack margin for the repair.
+   * - hold slack of the reduced layouts
+     - The first layout of the slice on release 1.1 failed the fast corner
+       by -0.45 ps on one macro write-data pin. With a hold repair margin of
+       10 ps in syn/config.mk it passes with +7.75 ps. The DVM node's fast
+       corner has +9.6 ps, with no margin set in its config.
+     - Detailed-route extraction moves repaired paths by a few picoseconds,
+       and the repair runs before it.
    * - hold buffers at the inputs
      - About 8,000 of the 22,000 hold buffers of the reduced layout form
        chains behind the input ports.
@@ -218,9 +262,25 @@ reasoning. None fails a test.
        and SYSCOACK and four on register writes. The Sync RespErr check of
        random runs is loose, and exact only in the directed tests. The
        checks of the leaving obligation trust the target models' own
-       records. PCrdGrant QoS order, AGING changes and STATUS during traffic
-       are not checked at the node's ports.
+       records. PCrdGrant QoS order and aging are checked only in the
+       directed grant tests (dvm_grant_order, dvm_cover_retry_qos), not in
+       random runs. AGING changes and STATUS during traffic are not checked
+       at the node's ports.
      - A Sync group cannot be seen at the ports.
+   * - DVM proofs and checkers
+     - The proofs tie every NodeID above 2 off and start registers without
+       reset at zero. They and the simulator twins read internal nets of
+       bh_dvm_core by name. The SYSCOACK proof assumes that targets answer
+       only after both parts, and borrows the snoop order that the Sync
+       proof shows.
+     - Kept small so that PDR closes within minutes (formal/README.rst,
+       section 6).
+   * - DVM coverage
+     - Verilator puts no line points on continuous assignments, so the 100%
+       line figure of rtl/dvm says nothing of assign-only logic. Toggle
+       coverage is not measured. Several cover points are judged at the
+       ports with margins of a few cycles (dv/dvm/README.rst, section 5).
+     - Limits of the coverage tool and of sampling at the ports.
    * - DVM payload buffer
      - The node's RXDAT buffer keeps bytes 0 to 7 of each payload flit only.
      - The node reads no other byte (datasheet section 3.2).
