@@ -129,6 +129,18 @@ cycle of the input flit's FLITV.
 | TXSNP busy while a broadcast is ready                    | 95% of cycles  | 16,800 of 16,803 cycles           | `make test` (dvm_perf_txsnp_busy) |
 | Syncs sent together from as many requesters as entries   | 2 Sync broadcasts | 2 (32 at full size, 8 reduced) | `make test` (dvm_perf_sync_merge, dvm_perf_sync_merge_red) |
 | Retried DVMOp granted at the datasheet's saturation load | 1,024 cycles   | 364 cycles worst, 419 with every other node at QoS 15 | `make test` (dvm_perf_retry_bound, dvm_perf_retry_storm) |
+| Full-size synthesis at 320 MHz, slow corner              | no negative slack | +348 ps worst, no failing endpoint, +301 ps by the layout estimate, 90,797 cells, in two runs | `make synth FLOW_TOP=bh_dvm` |
+| Reduced-size place and route (8 entries), WC and BC      | routed, no DRC, no negative slack | 55,674 cells; routed, 0 DRC; setup +1,197 and +1,855 ps, hold +47.1 and +9.6 ps; delays on all 1,236 port bits | `make pnr FLOW_TOP=bh_dvm` |
+| Routed reduced-size netlist against the RTL              | equal           | equal                             | `make equiv FLOW_TOP=bh_dvm` |
+| Gate-level runs of the reduced-size netlist              | known outputs after reset from X, random test passes | 141 control outputs known in 297 samples, seed 11 passed (492 operations) | `make gls FLOW_TOP=bh_dvm` |
+| Line and branch coverage of rtl/dvm                      | 90%            | 100% lines (609), 100% branches (269), no waiver; 175 of 175 cover bins hit | `make coverage` |
+| Proofs at 2 entries                                      | unique DBIDs, answers conserved, completion bound, Sync barrier, SYSCOACK | four unbounded, completion within 28 cycles bounded at depth 40 | `make formal` |
+| Mutants over rtl/dvm                                     | 12 rows, each killed or proved equivalent | 12 killed | `make mutants` |
+
+The node is past 40,000 cells at both sizes (the P-credit ledger keeps a record for each of the
+128 NodeIDs), so `make pnr` lays out the reduced size, as the slice does. The full size was also
+placed and routed by hand with the same settings: 106,510 cells, setup +1,040 and +1,793 ps, hold
++48.8 and +11.1 ps, routed with no DRC violation, and equal to the RTL (`syn/README.rst` section 6).
 
 The plan's figure of 64 Syncs from 64 requesters in two broadcasts cannot hold with 32 entries,
 because at most 32 operations are allocated at once; 64 took four. The datasheet states the
@@ -161,8 +173,8 @@ It runs `make lint` (Verilator -Wall and slang at full and reduced size, for bh_
 `make elab` (no latch, combinational loop, undriven or multiply driven net, both top levels at
 both sizes), `make coverage` (line and branch coverage and the test plan's cover points, under
 Verilator), `make formal` (SymbiYosys proofs) and `make mutants` (the one-line faults of
-`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of the tree). Coverage, proofs
-and mutants cover the slice only so far.
+`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy of the tree). Each of these
+covers both top levels.
 
 The targets below run outside CI.
 
@@ -172,6 +184,9 @@ The targets below run outside CI.
 | `make pnr`    | reduced-size synthesis, place and route, and the check of both corners        |
 | `make equiv`  | equivalence of the routed reduced-size netlist with the RTL                   |
 | `make gls`    | gate-level runs of the reduced-size netlist: reset from X and one random test |
+
+Each flow target takes the slice by default and the DVM node with `FLOW_TOP=bh_dvm`, for example
+`make pnr FLOW_TOP=bh_dvm`.
 | `make soak`   | top-level random tests over many seeds, both sizes, two simulators            |
 | `make model`  | Murphi protocol and pipeline models of the slice, and the DVM node's Sync model |
 
@@ -190,8 +205,8 @@ Missed targets and failing tests are listed in `doc/known_issues.rst`.
 | New request accepted, address-disjoint reads, memory latency 40, filter empty | 95% of cycles | 100% (four requesters) | `make test` (top_accept_rate_empty) |
 | The same with every filter way valid                         | 95% of cycles   | 100%, 1.0 evicting reads completed per cycle | `make test` (top_accept_rate_full_filter) |
 | Retried request granted a P-credit at the saturation load    | 1,024 cycles    | 266 cycles worst, 262 for QoS 0 under a storm | `make test` (top_retry_bound, top_retry_storm) |
-| Full-size synthesis at 320 MHz, slow corner                  | no negative slack | +104 ps worst, no failing endpoint, +116 ps by the layout estimate, 509,639 cells, in two runs | `make synth` |
-| Reduced-size place and route at 320 MHz, WC and BC corners   | routed, no DRC, no negative slack | routed, 0 DRC; setup +885 and +1,722 ps, hold +36 and +0.12 ps | `make pnr` |
+| Full-size synthesis at 320 MHz, slow corner                  | no negative slack | +104 ps worst, no failing endpoint, +46 ps by the layout estimate, 509,525 cells, in two runs | `make synth` |
+| Reduced-size place and route at 320 MHz, WC and BC corners   | routed, no DRC, no negative slack | routed, 0 DRC; setup +752 and +1,661 ps, hold +37.5 and +7.75 ps | `make pnr` |
 | Routed reduced-size netlist against the RTL                   | equal           | equal                            | `make equiv` |
 | Gate-level runs of the reduced-size netlist                  | known outputs after reset from X, random test passes | 25 control outputs known in 284 samples, seed 11 passed (2,715 requests) | `make gls` |
 | Line and branch coverage of the RTL                          | 90%             | 98.8% lines, 97.1% branches; 297 of 361 cover bins hit, 64 waived as impossible by the specification | `make coverage` |
@@ -205,29 +220,32 @@ it in cycle 5 (`doc/known_issues.rst`). The protocol and pipeline models run wit
 
 ## Release notes
 
-Release 1.0.1 of the slice (VERSION reads 0x00010001: major 1, minor 0, patch 1, the patch field
-new in bits [7:0]) closes the sign-off gaps of release 1.0 and adds the DVM node as a second top
-level. Against release 1.0 the slice changes as follows.
+Release 1.1 (VERSION reads 0x00010100 in both blocks: major 1, minor 1, patch 0) signs off the DVM
+node as the slice was signed off, and carries the slice of release 1.0.1 with no change to its
+logic.
 
-- A merged ReadShared, ReadClean, ReadOnce or ReadUnique over UDP data whose home-bound memory
-  read returns NDERR writes only the snooped bytes with WriteNoSnpPtl. Before, the read wrote the
-  whole line with undefined fill bytes, and a ReadUnique lost the dirty bytes.
-- The data buffer's write-data queue holds one job per data line, so the memory RXRSP channel
-  always drains while the memory TX link is down. The random soak found the hang.
-- Full-size timing is met: the exclusive monitor registers its set and clear requests, the
-  P-credit ledger runs its tournament per credit type, the tracker's issue stage registers its
-  atomic pair test and retire mask, and the victim choice walks its tree with constant indices.
-  Equivalence no longer treats any unknown value as a don't-care.
-- The testbench reaches UDP lines, delays CopyBack data, injects DERR, NDERR and DataCheck errors
-  on requester data, memory writes and memory reads, and checks every error type of the log over
-  APB. Cover bins that only lacked stimulus are hit, not waived.
+- DVM node: line, branch and cover-point coverage by stimulus (100% of the lines and branches of
+  rtl/dvm, 175 of 175 cover bins, no waiver), five proofs with simulator twins (unique DBIDs,
+  answers conserved per context, completion within 28 cycles, no Sync broadcast before its
+  snapshot clears, no SYSCOACK fall while an answer is owed), twelve mutant rows all killed,
+  full-size synthesis at 320 MHz, reduced-size layout at both corners, equivalence and gate-level
+  runs, and its first soak (332 runs, no failure).
+- DVM tests: grant order by QoS and aging, ENABLE writes at a Sync barrier, strap changes, Sync
+  group QoS, deferred errors, error capture order, short SYSCOREQ pulses, the register map, the
+  cover-point and line scenarios, and the cases of a review of the RTL against the datasheet.
+- DVM datasheet: two obligations from that review, on clearing ENABLE bits (section 6.2) and on a
+  requester that is also a target sending its own Sync (section 9.1). The two review tests that
+  drive the forbidden sequences fail and are listed in `doc/known_issues.rst`. The outputs that
+  fall in reset are named, and the flit buses are stated to have no reset.
+- Slice: `syn/config.mk` gives hold repair a margin of 10 ps, because the first layout of this
+  release missed the fast corner by 0.45 ps. The soak found a WriteUniquePtl whose line is full
+  written with WriteNoSnpPtl instead of WriteNoSnpFull (memory content right); it is a listed known
+  failure.
+- Flow: every flow target takes `FLOW_TOP=bh_dvm`, `make coverage` reports both blocks, mutant
+  rows run side by side and stop at their first failing test, and the slice's link checker binds
+  sit in a file of their own, so builds of the node name no slice module.
 
-The DVM node (bh_dvm, VERSION 0x00010000) is new: its RTL, datasheet, register header, Sync model
-and top-level testbench, at 32 and 8 entries. Its coverage, proofs, mutants, synthesis records,
-layout, equivalence and gate-level runs are still to come, as `doc/known_issues.rst` says.
-
-For this release `make ci` was run on a clean clone with an empty HOME, on the final RTL and
-tests: lint, test (290 passed, 0 failed), elab, coverage, formal and mutants (29 killed, 3 waived
-as equivalent) passed in 40 minutes on a loaded machine. `make synth`, `make pnr`,
-`make equiv` and `make gls` were run on the final RTL as `syn/README.rst` records. The random soak
-(`make soak`) ran only in part, as `dv/soak/README.rst` and `doc/known_issues.rst` say.
+Release 1.0.1 of the slice (VERSION 0x00010001) closed the sign-off gaps of release 1.0 and added
+the DVM node as a second top level. A merged ReadShared, ReadClean, ReadOnce or ReadUnique over
+UDP data whose memory read returns NDERR writes only the snooped bytes, the data buffer's
+write-data queue holds one job per data line, and full-size timing is met.
