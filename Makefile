@@ -83,8 +83,8 @@ mutants:
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-# The proofs are independent jobs and run side by side
-FORMAL_PARALLEL ?= 4
+# The proofs are independent jobs and run side by side, the longest first
+FORMAL_PARALLEL ?= 6
 
 ci: lint test elab coverage
 	$(MAKE) -j$(FORMAL_PARALLEL) formal

@@ -4,7 +4,7 @@
 
 FORMAL_DIR   := formal
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
-FORMAL_JOBS  ?= link_rx link_tx rsp_arb excl snp admit trk trk_done dvm_dbid dvm_answers dvm_done dvm_sync dvm_sysco
+FORMAL_JOBS  ?= dvm_sync admit snp trk trk_done dvm_done dvm_answers dvm_dbid dvm_sysco excl link_rx link_tx rsp_arb
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 
