@@ -245,6 +245,14 @@ logic.
   rows run side by side and stop at their first failing test, and the slice's link checker binds
   sit in a file of their own, so builds of the node name no slice module.
 
+For this release `.ci/run` was run on a clean clone with an empty HOME (commit 24d8bee, whose
+later commits change documents only) and passed in 1,615 seconds on an otherwise idle machine:
+lint, test (330 passed, 0 failed, 3 known failures), elab, coverage (the slice 98.8% lines and
+97.1% branches with 297 of 361 bins hit and 64 waived, the DVM node 100% and 100% with 175 of 175
+bins), formal (13 proofs) and mutants (41 of 44 rows killed, 3 waived as proved equivalent).
+`make synth`, `make pnr`, `make equiv` and `make gls` were run for both top levels on the RTL of
+this release, as `syn/README.rst` records. The slice's soak ran in part (`dv/soak/README.rst`).
+
 Release 1.0.1 of the slice (VERSION 0x00010001) closed the sign-off gaps of release 1.0 and added
 the DVM node as a second top level. A merged ReadShared, ReadClean, ReadOnce or ReadUnique over
 UDP data whose memory read returns NDERR writes only the snooped bytes, the data buffer's
