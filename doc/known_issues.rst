@@ -162,7 +162,7 @@ The runs below were made only in part, or not at all.
 5 Weaknesses
 ============
 
-The weaknesses below were found by probes, by helpers' reviews or by
+The weaknesses below were found by probes, by reviews or by
 reasoning. None fails a test.
 
 .. list-table::
