@@ -221,6 +221,18 @@ class bh_dvm_test;
     return op;
   endfunction
 
+  // Every entry taken by an operation of the node whose payload is held
+  task automatic fill_entries(int node, ref bh_dvm_op held[$]);
+    for (int k = 0; k < cfg.entries; k++) begin
+      bh_dvm_op op;
+      op = env.nodes[node].make_op(DVM_PICI);
+      op.hold_payload = 1;
+      env.nodes[node].enqueue(op);
+      held.push_back(op);
+    end
+    foreach (held[k]) wait_op(held[k], 1);
+  endtask
+
   function void expect_comp_err(bh_dvm_op op, logic [RESP_ERR_W-1:0] err);
     if (!op.comp_seen) tb_error($sformatf("%s has no Comp", op.name()));
     else if (op.comp_err !== err)

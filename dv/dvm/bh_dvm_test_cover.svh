@@ -227,18 +227,6 @@ task automatic cover_watch_grants();
   join_none
 endtask
 
-// Every entry waits for a payload from node 0
-task automatic cover_fill_entries(ref bh_dvm_op held[$]);
-  held.delete();
-  for (int k = 0; k < cfg.entries; k++) begin
-    bh_dvm_op op;
-    op = push_op(0, DVM_PICI);
-    op.hold_payload = 1;
-    held.push_back(op);
-  end
-  foreach (held[k]) wait_op(held[k], 1);
-endtask
-
 task automatic cover_retry_with_qos(int node, int qos, ref bh_dvm_op ops[$]);
   bh_dvm_op op;
   op = push_op(node, DVM_TLBI);
@@ -274,7 +262,8 @@ task automatic cover_retry_qos();
 
   // One retried request per QoS, none of them aged: grants in QoS order
   env.apb.write(DVM_REG_AGING, 32'h0000_FFFF);
-  cover_fill_entries(held);
+  held.delete();
+  fill_entries(0, held);
   for (int qos = 0; qos < QOS_LEVELS; qos++) cover_retry_with_qos(qos + 2, qos, retried);
   first = cover_grant_qos.size();
   foreach (held[k]) held[k].hold_payload = 0;
@@ -297,7 +286,8 @@ task automatic cover_retry_qos();
   // of the entries released below.
   env.apb.write(DVM_REG_AGING, THRESHOLD);
   retried.delete();
-  cover_fill_entries(held);
+  held.delete();
+  fill_entries(0, held);
   cover_retry_with_qos(2, 0, retried);
   cycles(THRESHOLD + 60);
   for (int node = 3; node < 6; node++) cover_retry_with_qos(node, QOS_LEVELS - 1, retried);

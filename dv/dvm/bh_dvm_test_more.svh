@@ -71,17 +71,6 @@ function void note_grant(int node, int qos);
   grant_cycle.push_back(cycle);
 endfunction
 
-task automatic fill_entries(int node);
-  bh_dvm_op op;
-  for (int k = 0; k < cfg.entries; k++) begin
-    op = env.nodes[node].make_op(DVM_PICI);
-    op.hold_payload = 1;
-    env.nodes[node].enqueue(op);
-    grant_pool.push_back(op);
-  end
-  foreach (grant_pool[k]) wait_op(grant_pool[k], 1);
-endtask
-
 function bh_dvm_op ask_credit(int node, int qos);
   bh_dvm_op op;
   op              = env.nodes[node].make_op(DVM_TLBI);
@@ -276,7 +265,7 @@ task automatic test_grant_order();
   int owed    [int];
   bring_up(0);
   watch_grants();
-  fill_entries(0);
+  fill_entries(0, grant_pool);
   expect_all_busy("with every entry held");
 
   // Sixteen records at sixteen QoS values, highest first
