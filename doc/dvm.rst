@@ -903,7 +903,7 @@ registers are listed below.
 Offset      Register      Access  Reset         Content
 ==========  ============  ======  ============  ============================================
 0x000       ID            RO      0x4244564D    block identifier ("BDVM")
-0x004       VERSION       RO      0x00010100    release 1.1
+0x004       VERSION       RO      0x00010101    release 1.1.1
 0x008       CONFIG0       RO      parameters    entry and node counts
 0x010       NODE_ID       RO      strap         node_id
 0x020       CTRL          RW      0x00000000    early Comp and link control
@@ -937,7 +937,7 @@ The fields of each register are listed below.
 ============  =======  =============  ======  =========  ========================================
 Register      Bits     Field          Access  Reset      Meaning
 ============  =======  =============  ======  =========  ========================================
-VERSION       [7:0]    PATCH          RO      0          patch release number
+VERSION       [7:0]    PATCH          RO      1          patch release number
 VERSION       [15:8]   MINOR          RO      1          minor release number
 VERSION       [31:16]  MAJOR          RO      1          major release number
 CONFIG0       [7:0]    ENTRIES        RO      param      DVM_ENTRIES, 32 at full size, 8 reduced

@@ -1762,7 +1762,7 @@ register is ignored without an error. Bits not listed read zero.
 Offset      Register      Access  Reset         Content
 ==========  ============  ======  ============  ============================================
 0x000       ID            RO      0x42484E46    block identifier
-0x004       VERSION       RO      0x00010100    release 1.1
+0x004       VERSION       RO      0x00010101    release 1.1.1
 0x008       CONFIG0       RO      parameters    sizes, see below
 0x00C       CONFIG1       RO      parameters    filter geometry, see below
 0x010       NODE_ID       RO      straps        node_id and snf_node_id
@@ -1786,7 +1786,7 @@ The fields of each register are listed below.
 ============  =======  =============  ======  =========  ========================================
 Register      Bits     Field          Access  Reset      Meaning
 ============  =======  =============  ======  =========  ========================================
-VERSION       [7:0]    PATCH          RO      0          patch release number
+VERSION       [7:0]    PATCH          RO      1          patch release number
 VERSION       [15:8]   MINOR          RO      1          minor release number
 VERSION       [31:16]  MAJOR          RO      1          major release number
 CONFIG0       [7:0]    NUM_RNF        RO      param      64 at full size, 8 reduced

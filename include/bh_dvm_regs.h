@@ -44,7 +44,7 @@
  * Reset values
  * ============================================================================= */
 #define BH_DVM_ID_VALUE                0x4244564Du
-#define BH_DVM_VERSION_VALUE           0x00010100u
+#define BH_DVM_VERSION_VALUE           0x00010101u
 #define BH_DVM_CTRL_RESET              0x00000000u
 #define BH_DVM_AGING_RESET             0x00000100u
 #define BH_DVM_STATUS_RESET            0x00000000u
@@ -66,7 +66,7 @@
  * Fields
  * ============================================================================= */
 
-/* VERSION: release 1.1 */
+/* VERSION: release 1.1.1 */
 #define BH_DVM_VERSION_PATCH_SHIFT       0u
 #define BH_DVM_VERSION_PATCH_MASK        0x000000FFu
 #define BH_DVM_VERSION_MINOR_SHIFT       8u

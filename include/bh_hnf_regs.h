@@ -28,7 +28,7 @@
  * Reset values
  * ============================================================================= */
 #define BH_HNF_ID_VALUE                0x42484E46u
-#define BH_HNF_VERSION_VALUE           0x00010100u
+#define BH_HNF_VERSION_VALUE           0x00010101u
 #define BH_HNF_CTRL_RESET              0x00000007u
 #define BH_HNF_AGING_RESET             0x00000100u
 #define BH_HNF_STATUS_RESET            0x00000000u
@@ -49,7 +49,7 @@
  * Fields
  * ============================================================================= */
 
-/* VERSION: release 1.1 */
+/* VERSION: release 1.1.1 */
 #define BH_HNF_VERSION_PATCH_SHIFT       0u
 #define BH_HNF_VERSION_PATCH_MASK        0x000000FFu
 #define BH_HNF_VERSION_MINOR_SHIFT       8u

@@ -107,7 +107,7 @@ class bh_dvm_test;
     node_vec_t                  members;
     config0 = {16'h0, 8'(DVM_NODES), 8'(cfg.entries)};
     env.apb.expect_read(DVM_REG_ID, '1, DVM_ID_VALUE, "ID");
-    env.apb.expect_read(DVM_REG_VERSION, '1, 32'h0001_0100, "VERSION");
+    env.apb.expect_read(DVM_REG_VERSION, '1, 32'h0001_0101, "VERSION");
     env.apb.expect_read(DVM_REG_CONFIG0, '1, config0, "CONFIG0");
     env.apb.expect_read(DVM_REG_NODE_ID, '1, APB_DATA_W'(cfg.home_id), "NODE_ID");
     env.apb.expect_read(DVM_REG_CTRL, '1, '0, "CTRL");

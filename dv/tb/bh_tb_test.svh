@@ -98,7 +98,7 @@ class bh_tb_test;
     node    = {17'h0, 7'(cfg.snf_id), 1'b0, 7'(cfg.home_id)};
 
     env.apb.expect_read(REG_ID, '1, ID_VALUE, "ID");
-    env.apb.expect_read(REG_VERSION, '1, 32'h0001_0100, "VERSION");
+    env.apb.expect_read(REG_VERSION, '1, 32'h0001_0101, "VERSION");
     env.apb.expect_read(REG_CONFIG0, '1, config0, "CONFIG0");
     env.apb.expect_read(REG_CONFIG1, '1, config1, "CONFIG1");
     env.apb.expect_read(REG_NODE_ID, '1, node, "NODE_ID");

@@ -55,7 +55,7 @@ package bh_dvm_pkg;
 
   // "BDVM"
   localparam logic [APB_DATA_W-1:0] DVM_ID_VALUE      = 32'h4244_564D;
-  localparam logic [APB_DATA_W-1:0] DVM_VERSION_VALUE = 32'h0001_0100;
+  localparam logic [APB_DATA_W-1:0] DVM_VERSION_VALUE = 32'h0001_0101;
 
   // CTRL bits
   localparam int DVM_CTRL_EARLY_COMP = 0;

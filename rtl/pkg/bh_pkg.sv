@@ -430,7 +430,7 @@ package bh_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT  = 12'h048;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE       = 32'h4248_4E46;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE  = 32'h0001_0100;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE  = 32'h0001_0101;
 
   // CTRL bits
   localparam int CTRL_DMT_EN       = 0;

@@ -354,7 +354,7 @@ module bh_regs_tb
   // ===========================================================================
   task automatic check_reset_values();
     check_reg(12'h000, 32'h4248_4E46);
-    check_reg(12'h004, 32'h0001_0100);
+    check_reg(12'h004, 32'h0001_0101);
     check_reg(12'h008, CONFIG0_EXPECTED);
     check_reg(12'h00C, CONFIG1_EXPECTED);
     check_reg(12'h010, {17'b0, snf_node_id, 1'b0, node_id});
