@@ -490,7 +490,8 @@ Type   Name                Cause at the DVM node
 Every channel uses link credits as the AMBA CHI overview article (Japanese),
 section "Two kinds of credit: L-Credit and P-Credit", describes. A transmitter
 sends one flit per credit, and the receiver returns a credit with a
-one-cycle LCRDV pulse when it has room.
+one-cycle LCRDV pulse when it has room. A credit can be used from the cycle
+after its LCRDV.
 
 * Each RX channel of the slice grants one credit per free entry of its buffer,
   so its depth (table below) is the most credits it has outstanding.
@@ -572,6 +573,8 @@ The RX links of the slice follow the partner as follows.
   channel of the port has come back. It falls in the second cycle after the
   later of the first cycle with the request low and the cycle of the last
   flit that spends a credit, whether an LCrdReturn flit or another.
+* The partner raises LINKACTIVEREQ again only from STOP, no earlier than the
+  cycle after the first cycle in which LINKACTIVEACK is low.
 * LCrdReturn flits are consumed by the link layer and go no further. Only their
   opcode is meaningful, and DataCheck is not checked on them.
 
@@ -1361,10 +1364,12 @@ Whenever a pool entry usable by an owed type is free and unpromised, the slice
 grants one credit. The type rotates round-robin among the types that are owed
 and have room. Among the records owed that type, aged records are served first
 in round-robin order by NodeID. With no aged record, the highest QoS wins and
-ties go round-robin, starting after the NodeID last granted that type. The
-grant sends PCrdGrant, moves one credit from owed to granted, and promises one
-entry. The selection takes a few pipelined cycles, and the slice sends at most
-one PCrdGrant every two cycles.
+ties go round-robin. Both round-robin orders start after the NodeID last
+granted that type, whether that grant was aged or not. The grant sends
+PCrdGrant, moves one credit from owed to granted, and promises one entry. The
+selection takes a few pipelined cycles. The slice grants at most one credit
+every two cycles, and a PCrdGrant that waits for TXRSP can leave in the cycle
+after another.
 
 8.4 Grant bound
 ---------------
@@ -1390,8 +1395,8 @@ The bound follows from these steps.
 1. The 128 outstanding requests are all of type 0 and share the 84 shared
    entries, counting promised ones. At most 128 - 84 = 44 credits are owed at
    once.
-2. The grant rate cannot exceed 0.5 per cycle, because the slice sends at most
-   one PCrdGrant every two cycles and each retried request crosses RXREQ
+2. The grant rate cannot exceed 0.5 per cycle, because the slice grants at
+   most one credit every two cycles and each retried request crosses RXREQ
    twice. At this load it is 0.41 per cycle (table below).
 3. The record of a retried request is aged at most 256 cycles after the retry.
 4. Aged records are served first and in turns, one credit per record per turn.
