@@ -11,8 +11,9 @@ SnpDVMOp snoops (P1 and P2) to every node of the DVM domain, collects one
 SnpResp from each target and completes the requester with Comp. A Sync
 completes only after every operation that the node accepted before it has
 been answered by every target, so the Comp of a Sync tells software that those
-invalidations are finished everywhere. The node keeps no copy of any TLB and
-reads no field of a message other than its type.
+invalidations are finished at every target other than the requester of the
+Sync. The node keeps no copy of any TLB and reads no field of a message other
+than its type.
 
 The node is a second top level, bh_dvm, beside the HN-F slice in the same
 repository. It uses the slice's mesh protocol, flit layouts, link rules,
@@ -364,9 +365,9 @@ A non-sync operation (TLBI, BPI, PICI or VICI) runs as follows.
    entry is free.
 
 A broadcast to K targets takes 2K TXSNP flits. Broadcasts leave one after
-another in queue order, and TXSNP stays busy while a broadcast is ready
-(section 13). DBIDResp, Comp, RetryAck and PCrdGrant share TXRSP, which
-sends one flit per cycle, and never wait on a broadcast.
+another in queue order and keep TXSNP busy (section 13). DBIDResp, Comp,
+RetryAck and PCrdGrant share TXRSP, which sends one flit per cycle, and never
+wait on a broadcast.
 
 5.2 Early Comp
 --------------
@@ -447,7 +448,9 @@ The outcome of every place where operations can meet is given below.
    * - a Sync and operations of other requesters
      - The Sync covers every operation allocated before its group closed,
        from any requester. Operations allocated later may be broadcast before
-       or after the Sync broadcast.
+       or after the Sync broadcast. At the requester of the Sync, a covered
+       operation of another requester may still be unfinished at the Comp
+       (section 9.1). The Syncs of that operation's requester cover it there.
    * - a Sync allocated while its group is not yet closed, payload missing
      - The Sync is in no group until its payload arrives. It does not hold up
        the group that closes meanwhile, and it is not in that group's
@@ -623,6 +626,10 @@ This holds with early Comp and with a Sync sent before the Comp of Y. The
 barrier waits only on answers that targets give without waiting on anything,
 so it cannot deadlock.
 
+The same steps hold for an operation of another requester that is allocated
+before the group of S closes, at every target of it other than R. The Sync
+broadcast leaves R out when the group holds Syncs of R only (section 7.3).
+
 8 Retry
 =======
 
@@ -661,10 +668,11 @@ aged when its age has reached AGING.THRESHOLD (256 after reset).
 Whenever an entry is free and unpromised and a credit is owed, the node grants
 one. Aged records are served first, round-robin by NodeID, one credit per
 record per turn, and stay aged until their owed count drains. With no aged
-record the highest QoS wins and ties go round-robin, starting after the
-NodeID last granted. A grant sends PCrdGrant, moves one credit from owed to
-granted and promises one entry. The node sends at most one PCrdGrant every two
-cycles.
+record the highest QoS wins and ties go round-robin. Both round-robin orders
+start after the NodeID last granted, whether that grant was aged or not. A
+grant sends PCrdGrant, moves one credit from owed to granted and promises one
+entry. The node grants at most one credit every two cycles, and a PCrdGrant
+that waits for TXRSP can leave in the cycle after another.
 
 8.3 Grant bound
 ---------------
@@ -760,13 +768,9 @@ an action.
        this.
    * - completion
      - The Comp of a Sync means that every operation it covers is finished at
-       every target. The Comp of a non-sync operation means only that its
-       snoops were answered, or, with early Comp, that the node holds it.
-   * - own Sync
-     - A requester that is also a target finishes every non-sync operation
-       that it has answered before it sends a Sync. A group that holds Syncs
-       of that requester only is not broadcast to it (section 7.3), so
-       nothing else makes it finish them before the Comp.
+       every target other than the requester of the Sync. The Comp of a
+       non-sync operation means only that its snoops were answered, or, with
+       early Comp, that the node holds it.
    * - retry
      - Resend with AllowRetry 0 after a PCrdGrant, or give the credit back
        with PCrdReturn. Requesters accept PCrdGrant and RetryAck in either
@@ -1068,12 +1072,16 @@ before its FLITV.
      - every Comp of a Sync group one per cycle after the first
    * - TXSNP busy
      - 95% of cycles
-     - cycles in which a broadcast is ready, the TX link is in RUN and TXSNP
-       holds a credit
+     - cycles in which TXSNP holds a credit and some non-sync operation that
+       is broadcast had its payload in an earlier cycle and has not yet sent
+       its last SnpDVMOp. Eight members each keep up to four non-sync
+       operations outstanding, with no mesh delay, payloads sent at once and
+       answers within 8 cycles.
    * - Sync grouping
      - two broadcasts
      - at most DVM_ENTRIES Syncs from different requesters sent together,
-       every entry free before
+       every entry free before, every payload in before the first Sync
+       broadcast completes
    * - retry grant bound
      - 1,024 cycles
      - the saturation load of section 8.3
@@ -1082,8 +1090,10 @@ A figure of 64 Syncs from 64 requesters in at most two Sync broadcasts cannot
 hold at 32 entries, because only 32 Syncs can be allocated at once. The first
 group closes as soon as one payload is in, the next group closes the moment
 the first completes, and Syncs granted after a retry wait for a third group.
-With no more Syncs than entries, the first group and the one waiting behind it
-hold every Sync, so two broadcasts suffice.
+With no more Syncs than entries, and every payload in before the first Sync
+broadcast completes, the first group and the one waiting behind it hold every
+Sync, so two broadcasts suffice. A payload that arrives later joins a third
+group.
 
 14 Protocol model
 =================
