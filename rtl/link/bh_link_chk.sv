@@ -29,19 +29,22 @@ module bh_link_chk
 
   // Credits held by the transmitter, as seen on the pins. The slice drops a
   // flit sent without a credit and, as a transmitter, a credit beyond 15, so
-  // neither is counted here.
+  // neither is counted here. A credit given with FLITV high is a 16th only if
+  // 15 are still held once that flit has taken its own.
   logic [COUNT_W-1:0] credits;
+  logic [COUNT_W-1:0] credits_left;
   logic               credit_in;
   logic               credit_used;
 
-  assign credit_in   = lcrdv && !(IS_TX && credits == COUNT_W'(MAX_LCRD));
-  assign credit_used = flitv && (credits != '0);
+  assign credit_used  = flitv && (credits != '0);
+  assign credits_left = credits - COUNT_W'(credit_used);
+  assign credit_in    = lcrdv && !(IS_TX && credits_left == COUNT_W'(MAX_LCRD));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credits <= '0;
     end else begin
-      credits <= credits + COUNT_W'(credit_in) - COUNT_W'(credit_used);
+      credits <= credits_left + COUNT_W'(credit_in);
     end
   end
 
