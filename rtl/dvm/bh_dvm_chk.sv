@@ -168,7 +168,7 @@ module bh_dvm_chk
   else $error("credit used with no promised entry");
 
   a_free_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_prev_q |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=>
       free_count == $past(free_count) - COUNT_W'($past(alloc_valid)) + $past(release_count))
   else $error("free entry count does not follow allocations and releases");
 
@@ -199,7 +199,7 @@ module bh_dvm_chk
   // Streams
   // ===========================================================================
   property held_while_stalled(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+    @(posedge clk) disable iff (!rst_n) rst_n && valid && !ready |=> valid && $stable(payload);
   endproperty
 
   a_rxreq_stable :

@@ -74,7 +74,8 @@ module bh_dvm_core_chk
 
   // verilog_format: off
   property held_while_stalled(valid_in, ready_in, payload);
-    @(posedge clk) disable iff (!rst_n) valid_in && !ready_in |=> valid_in && $stable(payload);
+    @(posedge clk) disable iff (!rst_n)
+        rst_n && valid_in && !ready_in |=> valid_in && $stable(payload);
   endproperty
   // verilog_format: on
 
@@ -156,7 +157,7 @@ module bh_dvm_core_chk
   for (genvar entry = 0; entry < E; entry++) begin : g_entry
     a_early_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        data_in[entry] && !alloc_onehot[entry] |=> $stable(
+        rst_n && data_in[entry] && !alloc_onehot[entry] |=> $stable(
         early[entry]
     ))
     else $error("entry %0d changed its early Comp mode after its payload", entry);
@@ -168,12 +169,12 @@ module bh_dvm_core_chk
     // A snapshot bit is set only by a close and cleared only by a free
     a_snapshot_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
-        snapshot[entry] && !free[entry] && !close |=> snapshot[entry])
+        rst_n && snapshot[entry] && !free[entry] && !close |=> snapshot[entry])
     else $error("snapshot bit %0d cleared while its entry lives", entry);
 
     a_snapshot_set :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !snapshot[entry] && !close |=> !snapshot[entry])
+        rst_n && !snapshot[entry] && !close |=> !snapshot[entry])
     else $error("snapshot bit %0d set outside a close", entry);
 
     a_snapshot_live :
@@ -214,7 +215,7 @@ module bh_dvm_core_chk
   else $error("Sync broadcast queued twice");
 
   a_capture_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_valid |=> (owed & $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && capture_valid |=> (owed & $past(
       capture_targets
   )) == $past(
       capture_targets
@@ -230,7 +231,7 @@ module bh_dvm_core_chk
   // ===========================================================================
   a_p2_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      txsnp_valid && txsnp_ready && txsnp_flit.opcode == SNP_DVM_OP_P1
+      rst_n && txsnp_valid && txsnp_ready && txsnp_flit.opcode == SNP_DVM_OP_P1
       |=> txsnp_valid && txsnp_flit.opcode == SNP_DVM_OP_P2
           && txsnp_flit.tgt_id == $past(
       txsnp_flit.tgt_id
@@ -241,7 +242,8 @@ module bh_dvm_core_chk
 
   a_no_bubble :
   assert property (@(posedge clk) disable iff (!rst_n)
-      txsnp_valid && txsnp_ready && walk_p2 && !walk_more && walk_next_valid |=> txsnp_valid)
+      rst_n && txsnp_valid && txsnp_ready && walk_p2 && !walk_more && walk_next_valid
+      |=> txsnp_valid)
   else $error("gap between two broadcasts");
 
   a_target_owed :

@@ -30,18 +30,18 @@ module bh_excl_chk
   // cycle does
   a_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-      set_valid |=> ##1 entry_valid[$past(set_lp, 2)] && entry_line[$past(set_lp, 2)] == $past(set_line, 2));
+      rst_n && set_valid |=> ##1 entry_valid[$past(set_lp, 2)] && entry_line[$past(set_lp, 2)] == $past(set_line, 2));
 
   // The kept entry survives its own clear
   a_keep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear_valid && clear_keep_lp ##1 entry_valid[$past(clear_lp)] |=> entry_valid[$past(clear_lp, 2)]);
+      rst_n && clear_valid && clear_keep_lp ##1 entry_valid[$past(clear_lp)] |=> entry_valid[$past(clear_lp, 2)]);
 
   // No other entry holds the cleared line once the clear is applied
   for (genvar lp = 0; lp < NUM_LP; lp++) begin : g_entry
     a_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
-        clear_valid && !(clear_keep_lp && clear_lp == LP_W'(lp))
+        rst_n && clear_valid && !(clear_keep_lp && clear_lp == LP_W'(lp))
         && !(set_valid && set_lp == LP_W'(lp))
         |=> ##1 !(entry_valid[lp] && entry_line[lp] == $past(clear_line, 2)));
   end

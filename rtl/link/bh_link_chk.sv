@@ -48,6 +48,12 @@ module bh_link_chk
     end
   end
 
+  // Terms that look a cycle back are checked only when that cycle was out of
+  // reset, because values sampled at the reset edge still come from before it
+  logic rst_prev_q;
+
+  always_ff @(posedge clk) rst_prev_q <= rst_n;
+
   // SVA is kept out of the formatter, which splits $past and $rose calls
   // verilog_format: off
   // ---------------------------------------------------------------------------
@@ -64,23 +70,27 @@ module bh_link_chk
   // LINKACTIVE handshake
   // ---------------------------------------------------------------------------
   a_req_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(linkactivereq) |-> $past(!linkactiveack));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev_q && $rose(linkactivereq) |-> $past(!linkactiveack));
 
   a_req_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(linkactivereq) |-> $past(linkactiveack));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev_q && $fell(linkactivereq) |-> $past(linkactiveack));
 
   a_ack_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(linkactiveack) |-> $past(linkactivereq));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev_q && $rose(linkactiveack) |-> $past(linkactivereq));
 
   a_ack_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(linkactiveack) |-> $past(!linkactivereq));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev_q && $fell(linkactiveack) |-> $past(!linkactivereq));
 
   // ---------------------------------------------------------------------------
   // Unit stream
   // ---------------------------------------------------------------------------
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stream_valid && !stream_ready |=> stream_valid && $stable(stream_flit));
+      rst_n && stream_valid && !stream_ready |=> stream_valid && $stable(stream_flit));
 
   // ---------------------------------------------------------------------------
   // Side owned by the slice
@@ -90,7 +100,7 @@ module bh_link_chk
     assert property (@(posedge clk) disable iff (!rst_n) flitv |-> credits != '0);
 
     a_flitpend :
-    assert property (@(posedge clk) disable iff (!rst_n) flitv |-> $past(flitpend));
+    assert property (@(posedge clk) disable iff (!rst_n) rst_prev_q && flitv |-> $past(flitpend));
 
     a_flitv_ack :
     assert property (@(posedge clk) disable iff (!rst_n) flitv |-> linkactiveack);
@@ -101,7 +111,7 @@ module bh_link_chk
     // A credit may be seen in the partner's first DEACTIVATE cycle, never later
     a_lcrdv_run :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lcrdv |-> linkactiveack && $past(linkactivereq) && $past(linkactiveack));
+        rst_prev_q && lcrdv |-> linkactiveack && $past(linkactivereq) && $past(linkactiveack));
 
     a_reset_quiet :
     assert property (@(posedge clk) !rst_n |=> !lcrdv && !linkactiveack);
@@ -112,7 +122,7 @@ module bh_link_chk
 
     a_on_in_stop :
     assert property (@(posedge clk) disable iff (!rst_n)
-        chan_on != $past(chan_on) |-> $past(link_stop));
+        rst_prev_q && chan_on != $past(chan_on) |-> $past(link_stop));
   end
 
   // verilog_format: on

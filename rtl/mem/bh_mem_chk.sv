@@ -155,17 +155,17 @@ module bh_mem_chk
   // Streams
   // ===========================================================================
   a_txdat_stable :
-  assert property (txdat_valid && !txdat_ready |=> txdat_valid && $stable(txdat_flit))
+  assert property (rst_n && txdat_valid && !txdat_ready |=> txdat_valid && $stable(txdat_flit))
   else $error("TXDAT flit changed under backpressure");
 
   a_mem_txdat_stable :
-  assert property (mem_txdat_valid && !mem_txdat_ready |=> mem_txdat_valid && $stable(
+  assert property (rst_n && mem_txdat_valid && !mem_txdat_ready |=> mem_txdat_valid && $stable(
       mem_txdat_flit
   ))
   else $error("memory TXDAT flit changed under backpressure");
 
   a_mem_txreq_stable :
-  assert property (mem_txreq_valid && !mem_txreq_ready |=> mem_txreq_valid && $stable(
+  assert property (rst_n && mem_txreq_valid && !mem_txreq_ready |=> mem_txreq_valid && $stable(
       mem_txreq_flit
   ))
   else $error("memory TXREQ flit changed under backpressure");

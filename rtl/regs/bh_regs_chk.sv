@@ -24,7 +24,7 @@ module bh_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
 
   a_no_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && psel && !penable |=> pready);
 
   a_pslverr_pready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
@@ -39,7 +39,7 @@ module bh_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) log_overflow |-> log_valid);
 
   a_irq_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(irq_pending));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == ($past(rst_n) && $past(irq_pending)));
 
   // verilog_format: on
 endmodule

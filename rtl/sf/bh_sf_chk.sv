@@ -85,6 +85,20 @@ module bh_sf_chk
   assign chose      = rs_valid && (rs_hit || (alloc_q && rs_alloc_ok));
   assign chosen_way = rs_hit ? rs_hit_way : rs_alloc_way;
 
+  // Edges out of reset, up to PIN_LAG. A choice made before a reset edge is
+  // not compared with a result after it, because reset clears the pins.
+  localparam int LIVE_W = $clog2(PIN_LAG + 1);
+
+  logic [LIVE_W-1:0] live_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_cycles_q <= '0;
+    end else if (live_cycles_q != LIVE_W'(PIN_LAG)) begin
+      live_cycles_q <= live_cycles_q + 1'b1;
+    end
+  end
+
   // Two valid ways of one set with one tag
   always_comb begin
     duplicate = 1'b0;
@@ -102,14 +116,14 @@ module bh_sf_chk
   // ===========================================================================
   a_lk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lk_valid && !lk_ready |=> lk_valid && $stable(
+    rst_n && lk_valid && !lk_ready |=> lk_valid && $stable(
       lk_line
   ))
   else $error("lookup dropped or changed while stalled");
 
   a_up_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    up_valid && !up_ready |=> up_valid && $stable(
+    rst_n && up_valid && !up_ready |=> up_valid && $stable(
       up_set
   ) && $stable(
       up_way
@@ -125,11 +139,11 @@ module bh_sf_chk
   // Result timing
   // ===========================================================================
   a_rs_after_lk :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_fire |=> rs_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && lk_fire |=> rs_valid)
   else $error("no result one cycle after a lookup");
 
   a_rs_only_after_lk :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |-> $past(lk_fire))
+  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |-> $past(rst_n) && $past(lk_fire))
   else $error("result without a lookup");
 
   // ===========================================================================
@@ -152,7 +166,7 @@ module bh_sf_chk
   for (genvar lag = 1; lag <= PIN_LAG; lag++) begin : gen_lag
     a_no_reuse :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rs_valid && !rs_hit && rs_alloc_ok && $past(
+      live_cycles_q >= LIVE_W'(lag) && rs_valid && !rs_hit && rs_alloc_ok && $past(
         chose, lag
     ) && $past(
         rs_set, lag
@@ -178,7 +192,7 @@ module bh_sf_chk
   else $error("transfer offered before the clear ended");
 
   a_clear_stays_done :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_done |=> clear_done)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && clear_done |=> clear_done)
   else $error("clear_done fell");
 
 endmodule

@@ -97,7 +97,7 @@ module bh_snp_chk
   // ===========================================================================
   // verilog_format: off
   property held_while_stalled(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+    @(posedge clk) disable iff (!rst_n) rst_n && valid && !ready |=> valid && $stable(payload);
   endproperty
   // verilog_format: on
 

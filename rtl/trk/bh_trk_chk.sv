@@ -132,7 +132,8 @@ module bh_trk_chk
   // Neighbour handshakes
   // ===========================================================================
   a_rs_follows_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_fire |=> (rs_valid && (rs_idx == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && lk_fire |=> (rs_valid && (rs_idx == $past(
       lk_idx
   ))))
   else $error("filter result missing or for another entry");
@@ -143,14 +144,14 @@ module bh_trk_chk
 
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (job_valid && !job_ready) |=> (job_valid && $stable(
+      rst_n && (job_valid && !job_ready) |=> (job_valid && $stable(
       job_idx
   )))
   else $error("snoop job changed while stalled");
 
   a_mem_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mem_valid && !mem_ready) |=> (mem_valid && $stable(
+      rst_n && (mem_valid && !mem_ready) |=> (mem_valid && $stable(
       mem_idx
   ) && $stable(
       mem_kind
@@ -159,28 +160,28 @@ module bh_trk_chk
 
   a_la_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (la_valid && !la_ready) |=> (la_valid && $stable(
+      rst_n && (la_valid && !la_ready) |=> (la_valid && $stable(
       la_idx
   )))
   else $error("line allocation changed while stalled");
 
   a_cd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cd_valid && !cd_ready) |=> (cd_valid && $stable(
+      rst_n && (cd_valid && !cd_ready) |=> (cd_valid && $stable(
       cd_idx
   )))
   else $error("CompData changed while stalled");
 
   a_rsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rsp_valid && !rsp_ready) |=> (rsp_valid && $stable(
+      rst_n && (rsp_valid && !rsp_ready) |=> (rsp_valid && $stable(
       rsp_flit
   )))
   else $error("response changed while stalled");
 
   a_up_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (up_valid && !up_ready) |=> (up_valid && $stable(
+      rst_n && (up_valid && !up_ready) |=> (up_valid && $stable(
       up_idx
   )))
   else $error("filter write changed while stalled");
