@@ -1241,6 +1241,81 @@ module bh_link_tb;
     wait_drained();
   endtask
 
+  // Reset for exactly one edge in RUN under traffic, with the partner raising
+  // both RX requests again in the first cycle after it
+  task automatic test_reset_one_cycle();
+    set_random_pace();
+    load_traffic(N_FLITS);
+    link_up();
+    repeat (40 + $urandom_range(20)) @(posedge clk);
+
+    rx_req     <= 1'b0;
+    mem_rx_req <= 1'b0;
+    rst_n      <= 1'b0;
+    @(posedge clk);
+    rst_n      <= 1'b1;
+    rx_req     <= 1'b1;
+    mem_rx_req <= 1'b1;
+    @(posedge clk);
+    if (rx_state != LINK_STOP || mem_rx_state != LINK_STOP || tx_state != LINK_STOP
+        || mem_tx_state != LINK_STOP) begin
+      fail("a link not in STOP in the first cycle after reset");
+    end
+
+    load_traffic(N_FLITS / 2);
+    link_up();
+    wait_drained();
+  endtask
+
+  // With 15 credits held on TXSNP and on the memory TXREQ, the partner gives a
+  // credit in the cycle of a flit. That credit is the 15th held, not a 16th,
+  // and deactivation returns all 15.
+  task automatic test_credit_with_flit();
+    logic [SNP_FLIT_W-1:0] snp;
+    logic [REQ_FLIT_W-1:0] req;
+
+    link_up();
+    wait (u_sink_txsnp.outstanding == MAX_LCRD && u_sink_mem_txreq.outstanding == MAX_LCRD);
+    repeat (4) @(posedge clk);
+
+    @(negedge clk);
+    u_sink_txsnp.echo     = 1'b1;
+    u_sink_mem_txreq.echo = 1'b1;
+    snp = rand_snp();
+    u_drv_txsnp.push(snp);
+    u_sink_txsnp.expect_flit(snp);
+    req = rand_req();
+    u_drv_mem_txreq.push(req);
+    u_sink_mem_txreq.expect_flit(req);
+    wait (u_sink_txsnp.received == 1 && u_sink_mem_txreq.received == 1);
+    @(negedge clk);
+    u_sink_txsnp.echo     = 1'b0;
+    u_sink_mem_txreq.echo = 1'b0;
+    if (u_sink_txsnp.echoed != 1 || u_sink_mem_txreq.echoed != 1) begin
+      fail($sformatf("credits given with a flit: TXSNP %0d, TXREQ %0d", u_sink_txsnp.echoed,
+                     u_sink_mem_txreq.echoed));
+    end
+    repeat (4) @(posedge clk);
+
+    tx_deact     <= 1'b1;
+    mem_tx_deact <= 1'b1;
+    wait (tx_state == LINK_STOP && mem_tx_state == LINK_STOP);
+    if (u_sink_txsnp.returned != MAX_LCRD || u_sink_mem_txreq.returned != MAX_LCRD) begin
+      fail($sformatf("credits returned: TXSNP %0d, TXREQ %0d", u_sink_txsnp.returned,
+                     u_sink_mem_txreq.returned));
+    end
+    if (u_sink_txsnp.outstanding != 0 || u_sink_mem_txreq.outstanding != 0) begin
+      fail("TX credits left after STOP");
+    end
+    repeat (10) @(posedge clk);
+
+    tx_deact     <= 1'b0;
+    mem_tx_deact <= 1'b0;
+    load_traffic(N_FLITS / 4);
+    link_up();
+    wait_drained();
+  endtask
+
   // Drops both RX requests in a cycle that shows LCRDV on every RX channel.
   // The partner counts those credits and returns them with the others.
   task automatic deactivate_on_credits(input string name, input bit rsp1_on);
@@ -1511,6 +1586,8 @@ module bh_link_tb;
       "deact_inflight": test_deact_inflight();
       "rsp1_off":      test_rsp1_off();
       "error_burst":   test_error_burst();
+      "reset_one_cycle": test_reset_one_cycle();
+      "credit_with_flit": test_credit_with_flit();
       "glitch":        test_glitch();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase

@@ -20,6 +20,7 @@ module bh_link_tb_sink #(
   int                           received;
   int                           returned;
   int                           grant_pct;
+  int                           echoed;
   longint unsigned              cycle;
   longint unsigned              first_cycle;
   longint unsigned              last_cycle;
@@ -32,6 +33,13 @@ module bh_link_tb_sink #(
   endfunction
 
   bit force_next = 1'b0;
+
+  // While echo is set, the credit of every flit is given back in the cycle of
+  // that flit. The test changes it at the falling edge.
+  bit   echo = 1'b0;
+  logic lcrdv_q;
+
+  assign lcrdv = lcrdv_q || (echo && flitv);
 
   // Pulses one credit beyond the limit, which the slice must ignore
   task automatic force_credit();
@@ -52,8 +60,9 @@ module bh_link_tb_sink #(
       outstanding = 0;
       received    = 0;
       returned    = 0;
+      echoed      = 0;
       cycle       = 0;
-      lcrdv <= 1'b0;
+      lcrdv_q <= 1'b0;
     end else begin
       cycle++;
       if (flitv) begin
@@ -76,15 +85,19 @@ module bh_link_tb_sink #(
           last_cycle = cycle;
           received++;
         end
+        if (echo) begin
+          outstanding++;
+          echoed++;
+        end
       end
 
-      lcrdv <= 1'b0;
+      lcrdv_q <= 1'b0;
       if (force_next) begin
         force_next = 1'b0;
-        lcrdv <= 1'b1;
+        lcrdv_q <= 1'b1;
       end else if (grant && outstanding < LIMIT && $urandom_range(99) < grant_pct) begin
         outstanding++;
-        lcrdv <= 1'b1;
+        lcrdv_q <= 1'b1;
       end
     end
   end
