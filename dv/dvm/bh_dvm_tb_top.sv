@@ -15,6 +15,9 @@ module tb_dvm;
   parameter int DVM_ENTRIES = FULL_DVM_ENTRIES;
   parameter int HOME_ID = 120;
 
+  // Length of a reset asked for by a test
+  parameter int MID_RESET_CYCLES = RESET_CYCLES;
+
   localparam int CLK_HIGH_PS = 1562;
   localparam int CLK_LOW_PS = 1563;
 
@@ -40,7 +43,7 @@ module tb_dvm;
     if (reset_request) begin
       reset_request = 1'b0;
       rst_n <= 1'b0;
-      repeat (RESET_CYCLES) @(posedge clk);
+      repeat (MID_RESET_CYCLES) @(posedge clk);
       rst_n <= 1'b1;
     end
   end

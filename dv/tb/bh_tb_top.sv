@@ -16,6 +16,9 @@ module tb;
   parameter int HOME_ID = 100;
   parameter int SNF_ID  = 101;
 
+  // Length of the reset that RESET_AT asks for
+  parameter int MID_RESET_CYCLES = 16;
+
   localparam int NUM_RNF    = REDUCED ? RED_NUM_RNF    : FULL_NUM_RNF;
   localparam int SF_SETS    = REDUCED ? RED_SF_SETS    : FULL_SF_SETS;
   localparam int SF_WAYS    = REDUCED ? RED_SF_WAYS    : FULL_SF_WAYS;
@@ -48,7 +51,7 @@ module tb;
     if ($value$plusargs("RESET_AT=%d", reset_at)) begin
       repeat (reset_at) @(posedge clk);
       rst_n <= 1'b0;
-      repeat (RESET_CYCLES) @(posedge clk);
+      repeat (MID_RESET_CYCLES) @(posedge clk);
       rst_n <= 1'b1;
     end
   end
