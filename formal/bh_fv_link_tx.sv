@@ -108,12 +108,13 @@ module bh_fv_link_tx
   end
 
   // Legal partner: credits in RUN and in the first DEACTIVATE cycle, at most
-  // 15 out, ACK follows REQ
+  // 15 out once the flit of the cycle has come back, ACK follows REQ
   m_lcrdv_run :
   assume property (@(posedge clk) !lcrdv || (rst_n && req_q && ack && ack_q));
 
   m_lcrdv_max :
-  assume property (@(posedge clk) !lcrdv || partner_owed_q < COUNT_W'(MAX_LCRD));
+  assume property (@(posedge clk)
+      !lcrdv || partner_owed_q - COUNT_W'(flitv) < COUNT_W'(MAX_LCRD));
 
   m_ack_rise :
   assume property (@(posedge clk) !rst_n || ack_q || !ack || req_q);

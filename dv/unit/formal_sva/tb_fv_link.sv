@@ -124,8 +124,8 @@ module tb_fv_link;
       if (u_tx.req_q && !u_tx.ack_q && $urandom_range(3) == 0) tx_ack = 1'b1;
       else if (!u_tx.req_q && u_tx.ack_q && u_tx.partner_owed_q == '0) tx_ack = 1'b0;
       else tx_ack = u_tx.ack_q;
-      tx_lcrdv = u_tx.req_q && tx_ack && u_tx.ack_q && u_tx.partner_owed_q < 15
-          && $urandom_range(2) != 0;
+      tx_lcrdv = u_tx.req_q && tx_ack && u_tx.ack_q
+          && int'(u_tx.partner_owed_q) - int'(u_tx.flitv) < 15 && $urandom_range(2) != 0;
     end
 
     if ($urandom_range(299) == 0) tx_deact = !tx_deact;
