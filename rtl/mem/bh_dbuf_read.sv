@@ -333,7 +333,6 @@ module bh_dbuf_read
     wdata_flit.tgt_id     = snf_node_id;
     wdata_flit.src_id     = node_id;
     wdata_flit.txn_id     = read_wdata.dbid;
-    wdata_flit.home_nid   = node_id;
     wdata_flit.opcode     = DAT_NON_COPY_BACK_WR_DATA;
     wdata_flit.resp_err   = RESP_ERR_OK;
     wdata_flit.resp       = RESP_I;
