@@ -12,7 +12,7 @@ test unless an item names another run. An item leaves the list when the test
 or run that shows it passes. Failing tests stay in the suite and are named in
 dv/tests/known_failures.txt, so that make test reports them without failing.
 
-Three tests of the suite fail and are listed in section 2. Every target of
+Two tests of the suite fail and are listed in section 2. Every target of
 the slice's section 14 and every figure of the node's section 13 is met, and
 full-size synthesis meets the clock for both blocks (section 3). No data
 corruption or hang is known while the partners keep the obligations of the
@@ -31,16 +31,6 @@ The tests below fail and are named in dv/tests/known_failures.txt.
    * - Test
      - Failure
      - Reason
-   * - top_wuptl_full_cover_s1014
-     - A WriteUniquePtl over a line held in UDP elsewhere, whose own bytes
-       and the snooped bytes together cover the line, is written to memory
-       with WriteNoSnpPtl and every byte enabled. Section 5.6 of the
-       specification asks for WriteNoSnpFull. The memory content is right.
-       Found by the soak (dv/soak/README.rst, section 3.2).
-     - The tracker chooses the memory opcode from the snoop data alone,
-       before the requester's byte enables arrive. A fix needs the data
-       path to tell the tracker that the merged line is full, which
-       changes the slice after its sign-off runs of this release.
    * - dvm_review_enable_edge
      - Software clears the ENABLE bit of a node after a TLBI has captured
        it, the node answers the TLBI before finishing it, and the Sync

@@ -201,6 +201,8 @@ module bh_fv_trk
   assign dat.wd_opcode         = wd_opcode;
   assign dat.wd_resp           = wd_resp;
   assign dat.wd_resp_err       = wd_resp_err;
+  assign dat.full_valid        = 1'b0;
+  assign dat.full_idx          = '0;
   assign excl.check_pass       = excl_pass;
 
   assign rxrsp0.valid          = rsp0_valid;

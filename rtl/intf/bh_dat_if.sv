@@ -53,6 +53,11 @@ interface bh_dat_if #(
   logic [RESP_W-1:0]    wd_resp;
   resp_err_e            wd_resp_err;
 
+  // Every byte of the entry's line valid after a flit, no later than its
+  // write data event
+  logic                 full_valid;
+  logic [IDX_W-1:0]     full_idx;
+
   // Line address of the entry named by a data path error event
   logic [IDX_W-1:0]       ea_idx;
   logic [LINE_ADDR_W-1:0] ea_line;
@@ -89,6 +94,8 @@ interface bh_dat_if #(
       input wd_opcode,
       input wd_resp,
       input wd_resp_err,
+      input full_valid,
+      input full_idx,
       input ea_idx,
       output ea_line
   );
@@ -125,6 +132,8 @@ interface bh_dat_if #(
       output wd_opcode,
       output wd_resp,
       output wd_resp_err,
+      output full_valid,
+      output full_idx,
       output ea_idx,
       input ea_line
   );

@@ -142,19 +142,26 @@ module bh_datapath
   // ===========================================================================
   // Buffer write side
   // ===========================================================================
-  logic      [    LINE_W-1:0] status_line;
-  logic                       status_half;
-  logic      [      BE_W-1:0] status_valid;
-  logic      [  POISON_W-1:0] status_poison;
-  logic                       ram_wr_en;
-  logic      [RAM_ADDR_W-1:0] ram_wr_addr;
-  logic      [    DATA_W-1:0] ram_wr_data;
-  logic      [      BE_W-1:0] ram_wr_byte_mask;
-  logic                       write_err_valid;
-  err_type_e                  write_err_type;
-  logic      [  NODEID_W-1:0] write_err_src_id;
-  logic      [     IDX_W-1:0] write_err_idx;
-  logic                       write_err_line_known;
+  logic        [    LINE_W-1:0] status_line;
+  logic                         status_half;
+  logic        [      BE_W-1:0] status_valid;
+  logic        [  POISON_W-1:0] status_poison;
+  logic                         ram_wr_en;
+  logic        [RAM_ADDR_W-1:0] ram_wr_addr;
+  logic        [    DATA_W-1:0] ram_wr_data;
+  logic        [      BE_W-1:0] ram_wr_byte_mask;
+  logic                         write_err_valid;
+  err_type_e                    write_err_type;
+  logic        [  NODEID_W-1:0] write_err_src_id;
+  logic        [     IDX_W-1:0] write_err_idx;
+  logic                         write_err_line_known;
+
+  // Write data events of the write port, held a cycle below
+  logic                         write_wd_valid;
+  logic        [     IDX_W-1:0] write_wd_idx;
+  dat_opcode_e                  write_wd_opcode;
+  logic        [    RESP_W-1:0] write_wd_resp;
+  resp_err_e                    write_wd_resp_err;
 
   bh_dbuf_write #(
       .IDX_W     (IDX_W),
@@ -187,20 +194,40 @@ module bh_datapath
       .ram_wr_addr         (ram_wr_addr),
       .ram_wr_data         (ram_wr_data),
       .ram_wr_byte_mask    (ram_wr_byte_mask),
-      .wd_valid            (dat.wd_valid),
-      .wd_idx              (dat.wd_idx),
-      .wd_opcode           (dat.wd_opcode),
-      .wd_resp             (dat.wd_resp),
-      .wd_resp_err         (dat.wd_resp_err),
+      .wd_valid            (write_wd_valid),
+      .wd_idx              (write_wd_idx),
+      .wd_opcode           (write_wd_opcode),
+      .wd_resp             (write_wd_resp),
+      .wd_resp_err         (write_wd_resp_err),
       .rd_done_valid       (mem.rd_done_valid),
       .rd_done_idx         (mem.rd_done_idx),
       .rd_done_resp_err    (mem.rd_done_resp_err),
+      .full_valid          (dat.full_valid),
+      .full_idx            (dat.full_idx),
       .err_valid           (write_err_valid),
       .err_type            (write_err_type),
       .err_src_id          (write_err_src_id),
       .err_idx             (write_err_idx),
       .err_line_known      (write_err_line_known)
   );
+
+  // The write data event is held a cycle so that the line full report of
+  // its last flit reaches the tracker with it. The tracker then chooses the
+  // memory opcode of a WriteUniquePtl before the write can issue.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat.wd_valid <= 1'b0;
+    end else begin
+      dat.wd_valid <= write_wd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dat.wd_idx      <= write_wd_idx;
+    dat.wd_opcode   <= write_wd_opcode;
+    dat.wd_resp     <= write_wd_resp;
+    dat.wd_resp_err <= write_wd_resp_err;
+  end
 
   // ===========================================================================
   // Buffer RAM

@@ -59,6 +59,8 @@ module bh_dbuf_write
     output logic                     rd_done_valid,
     output logic        [ IDX_W-1:0] rd_done_idx,
     output resp_err_e                rd_done_resp_err,
+    output logic                     full_valid,
+    output logic        [ IDX_W-1:0] full_idx,
 
     // Error event
     output logic                     err_valid,
@@ -311,6 +313,38 @@ module bh_dbuf_write
     end else begin
       err_type <= ERR_MEM_DATA_CHECK;
     end
+  end
+
+  // ===========================================================================
+  // Line full report
+  // ===========================================================================
+  // The line is read back a cycle after the flit, from the updated valid
+  // bits, to keep the reduction off the write port path.
+  logic                  hit_q;
+  logic [    LINE_W-1:0] hit_line_q;
+  logic [     IDX_W-1:0] hit_idx_q;
+  logic [DATA_LINES-1:0] line_full;
+
+  always_comb begin
+    for (int line = 0; line < DATA_LINES; line++) begin
+      line_full[line] = &byte_valid[line];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_q      <= 1'b0;
+      full_valid <= 1'b0;
+    end else begin
+      hit_q      <= hit;
+      full_valid <= hit_q && line_full[hit_line_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hit_line_q <= target_line;
+    hit_idx_q  <= flit.txn_id[IDX_W-1:0];
+    full_idx   <= hit_idx_q;
   end
 
 endmodule

@@ -59,6 +59,7 @@ module bh_mem_chk
     input logic wr_comp_valid,
     input logic cd_done_valid,
     input logic wd_valid,
+    input logic full_valid,
     input logic err_valid,
 
     // Error events of the cycle
@@ -194,7 +195,7 @@ module bh_mem_chk
 
   a_known_events :
   assert property (!$isunknown(
-      {rd_done_valid, receipt_valid, wr_comp_valid, cd_done_valid, wd_valid, err_valid}
+      {rd_done_valid, receipt_valid, wr_comp_valid, cd_done_valid, wd_valid, full_valid, err_valid}
   ))
   else $error("unknown event pulse");
 
@@ -296,6 +297,7 @@ bind bh_datapath bh_mem_chk #(
     .wr_comp_valid  (mem.wr_comp_valid),
     .cd_done_valid  (dat.cd_done_valid),
     .wd_valid       (dat.wd_valid),
+    .full_valid     (dat.full_valid),
     .err_valid      (err.valid),
     .err_count      (err.count),
     .err_type_mask  (err.type_mask),

@@ -606,6 +606,24 @@ module bh_tracker
     end
   end
 
+  // Line full reports from the data path
+  logic             fullq_valid;
+  logic [IDX_W-1:0] fullq_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fullq_valid <= 1'b0;
+    end else begin
+      fullq_valid <= dat.full_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dat.full_valid) begin
+      fullq_idx <= dat.full_idx;
+    end
+  end
+
   bh_trk_wdata #(
       .NUM_RNF(NUM_RNF)
   ) u_wdata (
@@ -758,6 +776,8 @@ module bh_tracker
       .wd_e_owner_valid (w_e_owner_valid),
       .wd_e_owner       (w_e_owner),
       .wd_e_dirty       (w_e_dirty),
+      .full_valid       (fullq_valid),
+      .full_idx         (fullq_idx),
       .rd_done_valid    (mem.rd_done_valid),
       .rd_done_idx      (mem.rd_done_idx),
       .rd_done_err      (mem.rd_done_resp_err),

@@ -85,6 +85,10 @@ module bh_trk_table
     input logic   [  RNF_W-1:0] wd_e_owner,
     input logic                 wd_e_dirty,
 
+    // Line full in the data buffer
+    input logic             full_valid,
+    input logic [IDX_W-1:0] full_idx,
+
     // Completion events
     input logic                  rd_done_valid,
     input logic      [IDX_W-1:0] rd_done_idx,
@@ -167,6 +171,7 @@ module bh_trk_table
     logic   hit_bi;
     logic   hit_res;
     logic   hit_wd;
+    logic   hit_full;
     flags_t set_mask;
     flags_t clear_mask;
     flags_t flags_next;
@@ -174,12 +179,13 @@ module bh_trk_table
     logic   bi_block;
     logic   byp_hold;
 
-    assign hit_s1  = s1_fire && (s1_idx == ME);
-    assign hit_s4  = s4_valid && (s4_idx == ME);
-    assign hit_bi  = bi_valid && (bi_idx == ME);
-    assign hit_res = res_valid && (res_idx == ME);
-    assign hit_wd  = wd_valid && (wd_idx == ME);
-    assign active  = (phase[e] == PH_ACTIVE) && !bi_block && !byp_hold;
+    assign hit_s1   = s1_fire && (s1_idx == ME);
+    assign hit_s4   = s4_valid && (s4_idx == ME);
+    assign hit_bi   = bi_valid && (bi_idx == ME);
+    assign hit_res  = res_valid && (res_idx == ME);
+    assign hit_wd   = wd_valid && (wd_idx == ME);
+    assign hit_full = full_valid && (full_idx == ME);
+    assign active   = (phase[e] == PH_ACTIVE) && !bi_block && !byp_hold;
 
     // The arbiters leave an entry alone in the cycle that the bypass offers it
     always_ff @(posedge clk) begin
@@ -375,8 +381,12 @@ module bh_trk_table
         if (res_plan.rd_write) begin
           plan[e].rd_dmt <= res_plan.rd_dmt;
         end
-        // An atomic keeps whether its snoop data was partial
-        if (res_plan.wr_write || (cls[e] == CLS_ATOMIC) || (cls[e] == CLS_READ_UNIQUE)) begin
+        // An atomic keeps whether its snoop data was partial, and a
+        // WriteUnique whose line was already reported full stays full
+        if (cls[e] == CLS_WRITE_UNIQUE) begin
+          plan[e].wr_ptl <= plan[e].wr_ptl && res_plan.wr_ptl;
+        end else if (res_plan.wr_write || (cls[e] == CLS_ATOMIC)
+                     || (cls[e] == CLS_READ_UNIQUE)) begin
           plan[e].wr_ptl <= res_plan.wr_ptl;
         end
         if (res_plan.grant_write) begin
@@ -397,6 +407,12 @@ module bh_trk_table
       // A merge whose memory read fails with NDERR writes only the snooped bytes
       if (rd_done_valid && (rd_done_idx == ME) && (rd_done_err == RESP_ERR_NDERR)) begin
         plan[e].wr_ptl <= 1'b1;
+      end
+      // Requester and snoop bytes that cover the line go in full. The report
+      // of the last flit comes with the write data event at the latest, and
+      // the memory write waits for both that and the snoop summary.
+      if (hit_full && (cls[e] == CLS_WRITE_UNIQUE)) begin
+        plan[e].wr_ptl <= 1'b0;
       end
       if (hit_wd && wd_e_write) begin
         e_valid[e]       <= wd_e_valid;

@@ -1749,6 +1749,87 @@ module tb_mem;
   endtask
 
   // ===========================================================================
+  // Line full reports
+  // ===========================================================================
+  int full_cycle[ENTRIES];
+  int wd_cycle  [ENTRIES];
+
+  always @(posedge clk) begin
+    if (rst_n && dat.full_valid) begin
+      if (!line_owned[dat.full_idx] || model_valid[dat.full_idx] != '1) begin
+        fail($sformatf("line full reported for entry %0d", dat.full_idx));
+      end
+      full_cycle[dat.full_idx] = cycle;
+    end
+    if (rst_n && dat.wd_valid) wd_cycle[dat.wd_idx] = cycle;
+  end
+
+  // Requester bytes and snooped bytes in either order. A line that the last
+  // requester flit completes is reported no later than the write data event.
+  task automatic case_line_full();
+    logic [LINE_BYTES-1:0] req_be[5] = '{
+        '1,
+        {32'h0, 32'hFFFF_FFFF},
+        {32'h0, 32'hFFFF_FFFF},
+        {32'h0, 32'hFFFF_0FFF},
+        {32'h0000_FFFF, 32'h0}
+    };
+    logic [LINE_BYTES-1:0] snp_be[5] = '{
+        '0,
+        {32'hFFFF_FFFF, 32'h0},
+        {32'hFFFF_FFFF, 32'h0},
+        {32'hFFFF_FFFF, 32'h0000_7000},
+        '1
+    };
+    bit snp_first[5] = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
+    bit covers[5] = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b1};
+    for (int idx = 0; idx < 5; idx++) begin
+      bit req_last = snp_first[idx] || snp_be[idx] == '0;
+      alloc_line(idx, 1'b0);
+      full_cycle[idx] = -1;
+      wd_expect[idx]  = 1'b1;
+      wd_seen[idx]    = 1'b0;
+      wd_err[idx]     = RESP_ERR_OK;
+      for (int pass = 0; pass < 2; pass++) begin
+        bit snoop_pass = (pass == 0) == snp_first[idx];
+        for (int half = 0; half < 2; half++) begin
+          logic [BE_W-1:0] be;
+          dat_flit_t flit;
+          if (snoop_pass) begin
+            be = snp_be[idx][half*BE_W+:BE_W];
+            if (snp_be[idx] == '0) continue;
+            flit = make_flit(
+                (snp_be[idx] == '1) ? DAT_SNP_RESP_DATA : DAT_SNP_RESP_DATA_PTL,
+                5,
+                idx,
+                half,
+                be,
+                random_data()
+            );
+            flit.resp = RESP_I_PD;
+          end else begin
+            be = req_be[idx][half*BE_W+:BE_W];
+            flit = make_flit(DAT_NON_COPY_BACK_WR_DATA, 2, idx, half, be, random_data());
+            wd_last[idx] = flit;
+          end
+          send_rxdat(flit, 1'b1);
+        end
+      end
+      while (!wd_seen[idx]) @(posedge clk);
+      repeat (4) @(posedge clk);
+      if (covers[idx] && full_cycle[idx] < 0) begin
+        fail($sformatf("case %0d: full line not reported", idx));
+      end else if (!covers[idx] && full_cycle[idx] >= 0) begin
+        fail($sformatf("case %0d: partial line reported full", idx));
+      end else if (covers[idx] && req_last && full_cycle[idx] > wd_cycle[idx]) begin
+        fail($sformatf("case %0d: line full reported after the write data event", idx));
+      end
+      comp_data(idx);
+      free_line(idx);
+    end
+  endtask
+
+  // ===========================================================================
   // Reset in mid-traffic
   // ===========================================================================
   task automatic clear_testbench();
@@ -1865,6 +1946,7 @@ module tb_mem;
       "full":        case_full_buffer();
       "reset":       case_reset();
       "atomic":      case_atomic();
+      "line_full":   case_line_full();
       "random":      run_random(flows, 12, 5);
       default:       $fatal(1, "unknown test %s", test_name);
     endcase

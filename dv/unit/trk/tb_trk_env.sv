@@ -1393,6 +1393,8 @@ module tb_trk_env
     dat.at_done_valid = 1'b0;
     at_pending.delete();
     dat.wd_valid      = 1'b0;
+    dat.full_valid    = 1'b0;
+    dat.full_idx      = '0;
     rs_next.valid     = 1'b0;
     admit.alloc_valid = 1'b0;
   endtask

@@ -238,9 +238,9 @@ logic.
   drive the forbidden sequences fail and are listed in `doc/known_issues.rst`. The outputs that
   fall in reset are named, and the flit buses are stated to have no reset.
 - Slice: `syn/config.mk` gives hold repair a margin of 10 ps, because the first layout of this
-  release missed the fast corner by 0.45 ps. The soak found a WriteUniquePtl whose line is full
-  written with WriteNoSnpPtl instead of WriteNoSnpFull (memory content right); it is a listed known
-  failure.
+  release missed the fast corner by 0.45 ps. A WriteUniquePtl whose requester and snooped bytes
+  cover the line is written with WriteNoSnpFull, where the soak found WriteNoSnpPtl with every byte
+  enabled.
 - Flow: every flow target takes `FLOW_TOP=bh_dvm`, `make coverage` reports both blocks, mutant
   rows run side by side and stop at their first failing test, and the slice's link checker binds
   sit in a file of their own, so builds of the node name no slice module.
