@@ -10,6 +10,9 @@ class bh_dvm_ref;
   localparam int ACK_FUZZ = 2;
   localparam int REG_FUZZ = 4;
 
+  // Slack between an answer at the port and the cycle the node takes it
+  localparam int ANSWER_FUZZ = 2;
+
   // ===========================================================================
   // Operations
   // ===========================================================================
@@ -34,6 +37,11 @@ class bh_dvm_ref;
   node_vec_t enable_value[$];
   longint early_cycle[$];
   bit early_value[$];
+
+  // Answers taken from each node, for the Sync it owes
+  longint op_answer_at[int][$];
+  longint sync_answer_at[int][$];
+  bh_dvm_sync_bcast sync_answer_of[int][$];
 
   // ===========================================================================
   // P-credit ledger, per requester
@@ -68,6 +76,9 @@ class bh_dvm_ref;
     ack_value.delete();
     req_cycle.delete();
     req_value.delete();
+    op_answer_at.delete();
+    sync_answer_at.delete();
+    sync_answer_of.delete();
     owed.delete();
     granted.delete();
     event_type.delete();
@@ -124,6 +135,15 @@ class bh_dvm_ref;
   function void note_early(bit value);
     early_cycle.push_back(cycle);
     early_value.push_back(value);
+  endfunction
+
+  function void note_op_answer(int node);
+    op_answer_at[node].push_back(cycle);
+  endfunction
+
+  function void note_sync_answer(int node, bh_dvm_sync_bcast bcast);
+    sync_answer_at[node].push_back(cycle);
+    sync_answer_of[node].push_back(bcast);
   endfunction
 
   // Values of SYSCOACK or SYSCOREQ over [first, last]: bit 0 set when it was
@@ -211,6 +231,89 @@ class bh_dvm_ref;
     ) == 2'b01 || enable_span(
         node, first - REG_FUZZ, last + REG_FUZZ
     ) == 2'b01;
+  endfunction
+
+  // ===========================================================================
+  // Targets of a Sync broadcast
+  // ===========================================================================
+  // Connected means in ON, whatever the ENABLE bit
+  function bit sure_connected(int node, longint first, longint last);
+    if (!cfg.strap[node]) return 0;
+    return ack_span(
+        node, first - ACK_FUZZ, last + ACK_FUZZ
+    ) == 2'b10 && req_span(
+        node, first - ACK_FUZZ, last + ACK_FUZZ
+    ) == 2'b10;
+  endfunction
+
+  function bit sure_disconnected(int node, longint first, longint last);
+    if (!cfg.strap[node]) return 1;
+    return ack_span(
+        node, first - ACK_FUZZ, last + ACK_FUZZ
+    ) == 2'b01 || req_span(
+        node, first - ACK_FUZZ, last + ACK_FUZZ
+    ) == 2'b01;
+  endfunction
+
+  // SYSCOREQ or SYSCOACK low at some cycle of [first, last]
+  function bit dropped_out(int node, longint first, longint last);
+    bit [1:0] ack;
+    bit [1:0] req;
+    if (first > last) return 0;
+    ack = ack_span(node, first, last);
+    req = req_span(node, first, last);
+    return ack[0] || req[0];
+  endfunction
+
+  // A node owes a Sync from an answer to a non-sync context taken while it
+  // is connected, until it leaves ON or answers a Sync broadcast captured
+  // after that answer. The capture of a Sync broadcast falls somewhere in
+  // [first, last), so these two ask whether the node owes over the whole
+  // window or at some cycle of it.
+  function bit sure_owes(int node, longint first, longint last);
+    longint answer;
+    answer = -1;
+    if (!op_answer_at.exists(node)) return 0;
+    foreach (op_answer_at[node][k])
+      if (op_answer_at[node][k] + ANSWER_FUZZ < first) answer = op_answer_at[node][k];
+    if (answer < 0 || !sure_connected(node, answer, last)) return 0;
+    if (sync_answer_at.exists(node)) begin
+      foreach (sync_answer_at[node][k]) begin
+        if (sync_answer_at[node][k] + ANSWER_FUZZ >= answer && sync_answer_at[node][k] < last &&
+            sync_answer_of[node][k].start > answer)
+          return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function bit may_owe_sync(int node, longint first, longint last);
+    longint answer;
+    answer = -1;
+    if (!op_answer_at.exists(node)) return 0;
+    foreach (op_answer_at[node][k]) if (op_answer_at[node][k] < last) answer = op_answer_at[node][k];
+    if (answer < 0 || sure_disconnected(node, answer, answer)) return 0;
+    if (dropped_out(node, answer + ACK_FUZZ, first - ACK_FUZZ)) return 0;
+    if (sync_answer_at.exists(node)) begin
+      foreach (sync_answer_at[node][k]) begin
+        if (sync_answer_at[node][k] > answer + ANSWER_FUZZ &&
+            sync_answer_at[node][k] + ANSWER_FUZZ < first &&
+            sync_answer_of[node][k].window_start > answer + ANSWER_FUZZ)
+          return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Every member, and every connected node that owes a Sync
+  function bit must_capture(int node, longint first, longint last);
+    if (sure_member(node, first, last)) return 1;
+    return sure_connected(node, first, last) && sure_owes(node, first, last);
+  endfunction
+
+  function bit may_capture(int node, longint first, longint last);
+    if (!sure_outside(node, first, last)) return 1;
+    return !sure_disconnected(node, first, last) && may_owe_sync(node, first, last);
   endfunction
 
   // ===========================================================================

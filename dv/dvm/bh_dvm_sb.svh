@@ -261,6 +261,7 @@ class bh_dvm_sb;
       bh_dvm_sync_bcast bcast;
       bcast = ref_model.sync_bcast;
       bcast.answer_at[src] = cycle;
+      ref_model.note_sync_answer(src, bcast);
       if (err) begin
         bcast.answer_err = 1;
         ref_model.expect_event(ERR_SNP_RESP_ERR, src, part_t'(DVM_SYNC));
@@ -283,6 +284,7 @@ class bh_dvm_sb;
       bh_dvm_op op;
       op = ref_model.live[ctx];
       op.answer_at[src] = cycle;
+      ref_model.note_op_answer(src);
       if (dom_vif.syscoreq[src] === 1'b0 && !op.finish_at.exists(src))
         tb_error(
             $sformatf(
@@ -389,6 +391,14 @@ class bh_dvm_sb;
       op.first_snoop = cycle;
       lat_p1.push_back(int'(cycle - op.payload_cycle));
       check_queue_order(op);
+
+      // A Comp before the first snoop was early, although no target was
+      // sure when it left
+      if (op.comp_seen && !op.went_early) begin
+        if (!op.early_may)
+          tb_error($sformatf("TXSNP: %s broadcast after its Comp, with early Comp off", op.name()));
+        op.went_early = 1;
+      end
     end
     op.last_snoop = cycle;
   endfunction
@@ -443,12 +453,19 @@ class bh_dvm_sb;
     end
   endfunction
 
-  // The broadcast reached every node that was a member over its whole window
+  // The broadcast reached every node that was a member, or connected and
+  // owing a Sync, over its whole window
   function void check_sync_targets(bh_dvm_sync_bcast bcast);
     for (int n = 0; n < DVM_NODES; n++) begin
       if (bcast.exclude.exists(n) || (bcast.p1_to.exists(n) && bcast.p2_to.exists(n))) continue;
       if (ref_model.sure_member(n, bcast.window_start, bcast.start))
         tb_error($sformatf("Sync broadcast from cycle %0d misses member %0d", bcast.start, n));
+      else if (ref_model.must_capture(n, bcast.window_start, bcast.start))
+        tb_error($sformatf(
+                 "Sync broadcast from cycle %0d misses node %0d, which is connected and owes a Sync",
+                 bcast.start,
+                 n
+                 ));
     end
   endfunction
 
@@ -498,6 +515,12 @@ class bh_dvm_sb;
       if (one_src && tgt == ref_model.syncs_open[0].src)
         tb_error($sformatf("TXSNP: Sync broadcast of node %0d alone snoops node %0d", tgt, tgt));
     end
+    if (is_p1 && !ref_model.may_capture(tgt, bcast.window_start, bcast.start))
+      tb_error($sformatf(
+               "TXSNP: Sync broadcast to node %0d, neither a member nor owing a Sync since cycle %0d",
+               tgt,
+               bcast.window_start
+               ));
     if (is_p1) begin
       if (bcast.p1_to.exists(tgt)) tb_error($sformatf("TXSNP: Sync P1 twice to node %0d", tgt));
       if (flit.addr !== part_t'(DVM_SYNC))
@@ -743,9 +766,11 @@ class bh_dvm_sb;
       lat_comp.push_back(int'(cycle - op.answers_done()));
   endfunction
 
+  // The Sync's own requester is left out of the promise of its Comp
   function void check_translation(bh_dvm_op sync, bh_dvm_op op);
     if (dvm_type(op.part1) != DVM_TLBI || !op.part1[DVM_P1_ADDR_VALID] || op.payload_bad) return;
     foreach (op.p1_to[n]) begin
+      if (n == sync.src) continue;
       if (by_id.exists(n) && by_id[n].powered && by_id[n].tlb.holds(op.part1, op.part2))
         tb_error(
             $sformatf(
@@ -754,16 +779,12 @@ class bh_dvm_sb;
     end
   endfunction
 
-  // Every target of a covered operation has finished it, those that left
-  // the domain included. The datasheet does not say what a cleared ENABLE
-  // bit obliges, so a target that was disabled meanwhile is not checked.
+  // Every target of a covered operation other than the Sync's requester has
+  // finished it, those that left the domain or the enable mask included
   function void check_finished(bh_dvm_op sync, bh_dvm_op op);
     if (op.is_sync || op.bad_request || op.payload_bad) return;
     foreach (op.p1_to[n]) begin
-      bit [1:0] enabled;
-      if (!by_id.exists(n) || op.finish_at.exists(n)) continue;
-      enabled = ref_model.enable_span(n, op.first_snoop, cycle);
-      if (enabled[0]) continue;
+      if (n == sync.src || !by_id.exists(n) || op.finish_at.exists(n)) continue;
       tb_error($sformatf(
                "Comp of %s while node %0d has not finished the covered %s%s",
                sync.name(),
@@ -814,9 +835,9 @@ class bh_dvm_sb;
     if (group != null) group.comp_after = 1;
     if (group == null && !sync.payload_bad) begin
       foreach (by_id[n]) begin
-        if (n != sync.src && ref_model.sure_member(n, sync.payload_cycle, cycle)) begin
-          tb_error($sformatf("TXRSP: Comp of %s with no Sync broadcast, member %0d", sync.name(), n
-                   ));
+        if (n != sync.src && ref_model.must_capture(n, sync.payload_cycle, cycle)) begin
+          tb_error($sformatf(
+                   "TXRSP: Comp of %s with no Sync broadcast, target %0d", sync.name(), n));
           break;
         end
       end
@@ -963,6 +984,11 @@ class bh_dvm_sb;
   // ---------------------------------------------------------------------------
   // SYSCOACK falls only when nothing is owed by that node
   // ---------------------------------------------------------------------------
+  // SYSCOACK falls only after the node has been out of the connected vector
+  // for two cycles, which starts at the edge that samples the SYSCOREQ fall.
+  // The monitor sees an output one cycle after the edge that changes it.
+  localparam int ACK_FALL_MIN = 4;
+
   function void check_ack_falls();
     node_vec_t ack;
     node_vec_t fell;
@@ -972,6 +998,18 @@ class bh_dvm_sb;
     if (fell == '0) return;
     for (int n = 0; n < DVM_NODES; n++) begin
       if (!fell[n]) continue;
+      if (ref_model.req_cycle.exists(n) && ref_model.req_cycle[n].size() > 0 &&
+          ref_model.ack_cycle.exists(n) && ref_model.ack_cycle[n].size() > 0) begin
+        longint req_fall;
+        req_fall = ref_model.req_cycle[n][$];
+        if (!ref_model.req_value[n][$] && ref_model.ack_value[n][$] &&
+            ref_model.ack_cycle[n][$] < req_fall && cycle - req_fall < ACK_FALL_MIN)
+          tb_error($sformatf(
+                   "SYSCOACK[%0d] falls %0d cycles after SYSCOREQ, before two cycles out of the connected vector",
+                   n,
+                   cycle - req_fall
+                   ));
+      end
       foreach (ref_model.active[k]) begin
         bh_dvm_op op;
         op = ref_model.active[k];
