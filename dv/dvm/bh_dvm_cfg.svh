@@ -44,6 +44,7 @@ class bh_dvm_cfg;
   int        start_in_pct           = 100;
   int        members                = -1;
   bit        spread_ids             = 0;
+  int        ids                    [$];
   bit        junk_fields            = 0;
   int        rejoin_pct             = 0;
 
@@ -63,7 +64,8 @@ class bh_dvm_cfg;
   endfunction
 
   function void apply_plusargs();
-    int value;
+    int    value;
+    string list;
     if ($value$plusargs("TEST=%s", test_name));
     if ($value$plusargs("NODES=%d", value)) nodes = value;
     if ($value$plusargs("OPS=%d", value)) ops_per_node = value;
@@ -99,6 +101,10 @@ class bh_dvm_cfg;
     if ($value$plusargs("QOS_ZERO_NODE=%d", value)) qos_zero_node = value;
     if ($test$plusargs("QOS_HIGH_OTHERS")) qos_high_others = 1;
     if ($test$plusargs("SPREAD_IDS")) spread_ids = 1;
+    if ($value$plusargs("NODE_IDS=%s", list)) begin
+      parse_ids(list);
+      nodes = ids.size();
+    end
     if ($test$plusargs("JUNK_FIELDS")) junk_fields = 1;
     strap = '0;
     for (int k = 0; k < nodes; k++) strap[node_id(k)] = 1'b1;
@@ -111,10 +117,26 @@ class bh_dvm_cfg;
     end
   endfunction
 
-  // NodeID of node model k: 0 to nodes-1, or with spread_ids the odd NodeIDs
-  // from 127 down, so that the upper words of every vector are used
+  // NodeID of node model k: 0 to nodes-1, with spread_ids the odd NodeIDs
+  // from 127 down, so that the upper words of every vector are used, or the
+  // listed NodeIDs
   function int node_id(int k);
+    if (ids.size() > 0) return ids[k];
     return spread_ids ? DVM_NODES - 1 - 2 * k : k;
+  endfunction
+
+  // Comma-separated decimal NodeIDs
+  function void parse_ids(string list);
+    int value;
+    value = 0;
+    ids.delete();
+    for (int k = 0; k < list.len(); k++) begin
+      if (list[k] == ",") begin
+        ids.push_back(value);
+        value = 0;
+      end else value = value * 10 + int'(list[k] - "0");
+    end
+    ids.push_back(value);
   endfunction
 
   function void print();

@@ -347,8 +347,9 @@ endtask
 // Node 0 sends X and then a Sync. One target of X holds its answer, so the
 // group closes with X in its snapshot and waits. ENABLE is rewritten during
 // the wait: X still goes to exactly the members of the old mask and waits for
-// every answer, and the Sync broadcast, which starts once the held answer
-// arrives, goes to exactly the members of the new mask.
+// every answer. The Sync broadcast starts once the held answer arrives and
+// goes to exactly the members of the new mask and the nodes that answered X,
+// which owe a Sync whatever their ENABLE bit.
 task automatic test_enable_barrier();
   localparam int ROUNDS = 10;
   localparam int HOLD_CYCLES = 400;
@@ -411,7 +412,7 @@ task automatic test_enable_barrier();
     wait_op(sync);
     wait_quiet($sformatf("ENABLE barrier round %0d", round));
 
-    // X went to the old mask, the Sync broadcast to the new one
+    // X went to the old mask, the Sync broadcast to both masks
     for (int k = 1; k < cfg.nodes; k++) begin
       int id;
       id = cfg.node_id(k);
@@ -430,7 +431,8 @@ task automatic test_enable_barrier();
                  ));
     end
     expected.delete();
-    foreach (env.nodes[k]) expected.push_back((k != 0 && new_mask[env.nodes[k].id]) ? 1 : 0);
+    foreach (env.nodes[k])
+      expected.push_back((k != 0 && (new_mask[env.nodes[k].id] || old_mask[env.nodes[k].id])) ? 1 : 0);
     expect_sync_snoops(baseline, expected, $sformatf(
                        "round %0d, Sync after an ENABLE write", round));
     if (!x.answer_at.exists(holder) || sync.comp_cycle <= x.answer_at[holder])
