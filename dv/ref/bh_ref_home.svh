@@ -565,8 +565,40 @@ class bh_ref_home;
     ctx = new(dbid, dbid >= trackers);
     ctx.line = addr;
     entries[dbid] = ctx;
-    if (ctx.back_inval) n_back_inval++;
+    if (ctx.back_inval) begin
+      n_back_inval++;
+      check_bi_cause(ctx, m);
+    end
     return ctx;
+  endfunction
+
+  // A request that allocates and misses starts at most one back-invalidation,
+  // and its own flits all follow it. Every live back-invalidation therefore
+  // has its own unbound allocating request. A failing exclusive CleanUnique
+  // does not allocate.
+  function bit may_allocate(ref_req r);
+    int lp;
+    if (r.bad || r.status != RQ_PENDING || r.ctx != null || !is_rnf(r.f.src_id)) return 0;
+    case (r.f.opcode)
+      REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_UNIQUE, REQ_MAKE_UNIQUE: return 1;
+      REQ_CLEAN_UNIQUE: begin
+        if (!r.f.excl) return 1;
+        lp = lp_of(r.f);
+        return mon_valid.exists(lp) && mon_valid[lp] && mon_line[lp] == r.line;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function void check_bi_cause(ref_ctx ctx, ref_msg m);
+    int live = 0;
+    int causes = 0;
+    foreach (entries[d]) if (entries[d].back_inval) live++;
+    foreach (open_reqs[k]) if (may_allocate(open_reqs[k])) causes++;
+    if (live > causes)
+      mismatch(G_COH, ctx.text(), "back-invalidation without a request that allocates", $sformatf(
+               "at most %0d live back-invalidations", causes), $sformatf("%0d live, %s", live,
+                                                                          m.text()));
   endfunction
 
   function ref_ctx attach(ref_req r, int dbid, ref_msg m);
@@ -1518,6 +1550,16 @@ class bh_ref_home;
       mismatch(G_DATA, ctx.text(), "CompData half sent twice", "each half once", m.text());
   endfunction
 
+  // Memory request fields that no request to the SN-F uses, and those that
+  // only ReadNoSnp uses
+  function void check_mem_req_unused(ref_ctx ctx, req_flit_t f, bit read);
+    void'(same(G_IDS, ctx, "memory request PCrdType, LPID, Excl, ExpCompAck, SnpMe, Endian", 0,
+               {f.pcrd_type, f.lpid, f.excl, f.exp_comp_ack, f.snp_me, f.endian}));
+    if (!read)
+      void'(same(G_IDS, ctx, "WriteNoSnp ReturnNID, ReturnTxnID, Order, DMTResp, DMTRespErr", 0,
+                 {f.return_nid, f.return_txn_id, f.order, f.dmt_resp, f.dmt_resp_err}));
+  endfunction
+
   function void step_read(ref_ctx ctx, ref_msg m);
     req_flit_t f = m.req;
     ref_req    r = ctx.req;
@@ -1526,6 +1568,7 @@ class bh_ref_home;
     void'(same(G_IDS, ctx, "ReadNoSnp Size", 6, f.size));
     void'(same(G_IDS, ctx, "ReadNoSnp Addr", {ctx.line, 6'd0}, f.addr));
     void'(same(G_IDS, ctx, "ReadNoSnp AllowRetry", 0, f.allow_retry));
+    check_mem_req_unused(ctx, f, 1);
     check_qos(ctx, "ReadNoSnp", f.qos);
 
     if (ctx.read_sent) begin
@@ -1614,6 +1657,7 @@ class bh_ref_home;
     void'(same(G_IDS, ctx, "WriteNoSnp Size", 6, f.size));
     void'(same(G_IDS, ctx, "WriteNoSnp Addr", {ctx.line, 6'd0}, f.addr));
     void'(same(G_IDS, ctx, "WriteNoSnp AllowRetry", 0, f.allow_retry));
+    check_mem_req_unused(ctx, f, 0);
     check_qos(ctx, "WriteNoSnp", f.qos);
 
     if (!ctx.write_exp || ctx.write_sent)
@@ -1684,6 +1728,8 @@ class bh_ref_home;
 
     void'(same(G_IDS, ctx, "write data TgtID", snf_id, f.tgt_id));
     void'(same(G_IDS, ctx, "write data opcode", DAT_NON_COPY_BACK_WR_DATA, f.opcode));
+    void'(same(G_IDS, ctx, "write data HomeNID", 0, f.home_nid));
+    void'(same(G_IDS, ctx, "write data Resp, FwdState, DBID", 0, {f.resp, f.fwd_state, f.dbid}));
     check_qos(ctx, "write data", f.qos);
     if (ctx.write_data.complete()) begin
       mismatch(G_DATA, ctx.text(), "memory write data after both halves", "two flits", m.text());
@@ -1703,6 +1749,12 @@ class bh_ref_home;
     end
     if (ctx.write_data.duplicate)
       mismatch(G_DATA, ctx.text(), "memory write half sent twice", "each half once", m.text());
+
+    // A WriteUnique whose bytes cover the line is a full write, whatever the prediction
+    if (ctx.kind == K_WRITE_UNIQUE && ctx.write_data.complete() && !ctx.write_full &&
+        ctx.write_data.be == '1)
+      mismatch(G_COH, ctx.text(), "WriteUnique memory write with every byte valid",
+               "WriteNoSnpFull", "WriteNoSnpPtl");
   endfunction
 
   // ===========================================================================
