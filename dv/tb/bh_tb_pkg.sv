@@ -51,6 +51,17 @@ package bh_tb_pkg;
   int              fill_check_lines;
   int unsigned     fill_check_present;
 
+  // Filter entries of chosen lines, read by the testbench top through the
+  // filter peek. The owner is -1 when the entry has none.
+  bit              peek_ask;
+  bit              peek_done;
+  line_t           peek_line[$];
+  logic [127:0]    peek_presence[$];
+  int              peek_owner[$];
+
+  // Cycle in which each request ({SrcID, TxnID}) last crossed RXREQ
+  longint unsigned req_arrival[int];
+
   // Flits that met in one cycle at the slice inputs, counted by the
   // testbench top: two CompAcks, a CompAck beside a snoop response of its
   // own entry, and two snoop responses beside snoop data of one entry

@@ -75,6 +75,9 @@ class bh_tb_rnf_agent;
   // and stores part of the line at the Comp, which leaves it in UDP
   bit               udp_line[line_t];
 
+  // Byte enables of the next WriteUnique of a line, in place of drawn ones
+  line_mask_t       write_mask_next[line_t];
+
   // CopyBackWrData held after CompDBIDResp, for a number of cycles per line
   // or for a drawn delay
   int               copy_back_delay[line_t];
@@ -130,6 +133,7 @@ class bh_tb_rnf_agent;
     comp_ack_release.delete();
     comp_ack_delay.delete();
     udp_line.delete();
+    write_mask_next.delete();
     copy_back_delay.delete();
     late_txn.delete();
     late_tgt.delete();
@@ -276,6 +280,10 @@ class bh_tb_rnf_agent;
       txn.write_data = random_line();
       txn.write_mask = (opcode == REQ_WRITE_UNIQUE_FULL) ? '1 : {$urandom(), $urandom()};
       if (txn.write_mask == '0) txn.write_mask[0] = 1'b1;
+      if (write_mask_next.exists(line)) begin
+        txn.write_mask = write_mask_next[line];
+        write_mask_next.delete(line);
+      end
     end
 
     by_txn[txn.txn_id] = txn;

@@ -12,6 +12,10 @@
       "bi_cross_wb_late_data": run_bi_cross_wb_late_data();
       "err_write_data":        run_err_write_data();
       "err_mem_write":         run_err_mem_write();
+      "excl_cu_fail_full_set": run_excl_cu_fail_full_set();
+      "wuptl_full_be":         run_wuptl_full_be();
+      "wuptl_full_cover":      run_wuptl_full_cover();
+      "mem_wdata_fields":      run_mem_wdata_fields();
       default:                 found = 0;
     endcase
   endtask
@@ -753,4 +757,263 @@
     end
     flow_ctrl(1, 1);
     cfg.poison_expected = 0;
+  endtask
+
+  // ===========================================================================
+  // Failing exclusive CleanUnique behind a back-invalidation of its line
+  // ===========================================================================
+  // Filter entries of the given lines through the filter peek
+  task automatic peek_filter(line_t lines[$], ref logic [127:0] presence[$], ref int owner[$]);
+    peek_line = lines;
+    peek_done = 0;
+    peek_ask  = 1;
+    while (!peek_done) cycles(1);
+    presence = peek_presence;
+    owner    = peek_owner;
+  endtask
+
+  function logic [127:0] holders_of(line_t line);
+    logic [127:0] found;
+    found = '0;
+    foreach (env.rnf[a]) if (env.rnf[a].state_of(line) != CS_I) found[env.rnf[a].id] = 1'b1;
+    return found;
+  endfunction
+
+  // RN-Fs 2 and 3 share x in SC and RN-F 1 fills the rest of the set, so x
+  // is the victim of RN-F 1's miss on y. RN-F 2 then sends an exclusive
+  // CleanUnique of x from an LP whose monitor never held x, 0 to 3 cycles
+  // after the miss. Only the back-invalidation of x may snoop, and only x
+  // and y may change in the filter. RN-F 1 sends first when both requests
+  // leave in one cycle.
+  task automatic run_excl_cu_fail_full_set();
+    localparam int A = 2;
+    localparam int B = 3;
+    localparam int C = 1;
+    int rounds;
+    int y_first_rounds;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 12;
+    y_first_rounds = 0;
+    for (int r = 0; r < rounds; r++) begin
+      int              set;
+      int              offset;
+      int              lpid;
+      bit              y_first;
+      line_t           x;
+      line_t           y;
+      line_t           others[$];
+      logic    [127:0] before_presence[$];
+      logic    [127:0] after_presence[$];
+      int              before_owner[$];
+      int              after_owner[$];
+      line_t           both[$];
+      logic    [127:0] xy_presence[$];
+      int              xy_owner[$];
+      int unsigned     snoops[4];
+      int              bi_first;
+      longint unsigned at;
+      bh_tb_txn        clean;
+      bh_tb_txn        miss;
+      string           what;
+      set    = 2 + r;
+      offset = r % 4;
+      lpid   = (r / 4) % 2;
+      x      = env.set_line(set, 1);
+      y      = env.set_line(set, 40);
+      what   = $sformatf("round %0d offset %0d set %0d", r, offset, set);
+
+      agent(A).request(REQ_READ_SHARED, x);
+      wait_quiet("first sharer of x");
+      agent(B).request(REQ_READ_SHARED, x);
+      wait_quiet("second sharer of x");
+      if (agent(A).state_of(x) != CS_SC || agent(B).state_of(x) != CS_SC)
+        tb_error($sformatf("%s: x %h held in %s and %s, expected SC and SC", what, x,
+                           state_name(agent(A).state_of(x)), state_name(agent(B).state_of(x))));
+      for (int k = 0; k < cfg.sf_ways - 1; k++) begin
+        others.push_back(env.set_line(set, 2 + k));
+        agent(C).request(REQ_READ_SHARED, others[k]);
+        wait_quiet("set fill");
+      end
+      peek_filter(others, before_presence, before_owner);
+
+      snoops[A] = agent(A).snoop_count;
+      snoops[B] = agent(B).snoop_count;
+      snoops[C] = agent(C).snoop_count;
+      bi_first = env.sb.bi_snoop_line.size();
+      at       = cycle + 2;
+      env.schedule(at, C, REQ_READ_SHARED, y);
+      env.schedule(at + longint'(offset), A, REQ_CLEAN_UNIQUE, x, OPT_EXCL | lpid * OPT_LPID1);
+      wait_quiet("exclusive CleanUnique behind the miss");
+
+      // The answer of the failing exclusive
+      clean = agent(A).last_done[x];
+      miss  = agent(C).last_done[y];
+      if (clean.opcode != REQ_CLEAN_UNIQUE || clean.done_at < at) begin
+        tb_error($sformatf("%s: no Comp for the CleanUnique of x", what));
+        continue;
+      end
+      if (clean.comp_resp != RESP_SC || clean.resp_err != RESP_ERR_OK)
+        tb_error($sformatf("%s: %s got Resp %0d RespErr %0d, expected SC with OK", what,
+                           clean.describe(), clean.comp_resp, clean.resp_err));
+
+      // A CleanUnique that reached the slice first hit x and may pin its way,
+      // so the miss on y can then take another victim
+      y_first = req_arrival[C*4096+miss.txn_id] < req_arrival[A*4096+clean.txn_id];
+      if (y_first) y_first_rounds++;
+      for (int k = bi_first; k < env.sb.bi_snoop_line.size(); k++) begin
+        if (y_first && env.sb.bi_snoop_line[k] != x)
+          tb_error($sformatf("%s: back-invalidation snoop of line %h, only x %h was expected",
+                             what, env.sb.bi_snoop_line[k], x));
+      end
+      if (y_first && env.sb.bi_snoop_line.size() - bi_first != 2)
+        tb_error($sformatf("%s: %0d back-invalidation snoops, expected 2 (to the holders of x)", what,
+                           env.sb.bi_snoop_line.size() - bi_first));
+      if (y_first) begin
+        if (agent(A).snoop_count - snoops[A] != 1 || agent(B).snoop_count - snoops[B] != 1 ||
+            agent(C).snoop_count - snoops[C] != 0)
+          tb_error($sformatf("%s: snoops to the holders of x and the filler: %0d %0d %0d, expected 1 1 0",
+                             what, agent(A).snoop_count - snoops[A],
+                             agent(B).snoop_count - snoops[B], agent(C).snoop_count - snoops[C]));
+      end
+
+      // Filter afterwards: the other lines of the set unchanged and exact,
+      // x gone and y held by RN-F 3 alone
+      peek_filter(others, after_presence, after_owner);
+      foreach (others[k]) begin
+        if (y_first && (after_presence[k] != before_presence[k] ||
+                        after_owner[k] != before_owner[k]))
+          tb_error($sformatf("%s: filter entry of %h changed from %h owner %0d to %h owner %0d",
+                             what, others[k], before_presence[k], before_owner[k],
+                             after_presence[k], after_owner[k]));
+        if (after_presence[k] != holders_of(others[k]))
+          tb_error($sformatf("%s: filter lists %h for %h, held by %h", what, after_presence[k],
+                             others[k], holders_of(others[k])));
+      end
+      both.push_back(x);
+      both.push_back(y);
+      peek_filter(both, xy_presence, xy_owner);
+      if (y_first && xy_presence[0] != '0)
+        tb_error($sformatf("%s: x %h still listed for %h", what, x, xy_presence[0]));
+      if (xy_presence[1] != holders_of(y))
+        tb_error($sformatf("%s: filter lists %h for y %h, held by %h", what, xy_presence[1], y,
+                           holders_of(y)));
+    end
+    tb_info($sformatf("%0d of %0d rounds had the miss on y reach the slice first", y_first_rounds,
+                      rounds));
+    if (y_first_rounds * 4 < rounds * 3)
+      tb_error("the miss on y reached the slice first in under three quarters of the rounds");
+  endtask
+
+  // ===========================================================================
+  // WriteUniquePtl whose bytes cover the line
+  // ===========================================================================
+  // Requester bytes alone: the I/O requester and an RN-F in I write every
+  // byte of a line that no RN-F holds
+  task automatic run_wuptl_full_be();
+    int rounds;
+    int nodes[$];
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
+    if (cfg.use_io) nodes.push_back(cfg.io_id);
+    nodes.push_back(3);
+    for (int r = 0; r < rounds; r++) begin
+      foreach (nodes[n]) begin
+        line_t    line;
+        bh_tb_rnf_agent node;
+        string    what;
+        line = line_t'('hE_1000 + 16 * r + n);
+        node = env.requester(nodes[n]);
+        what = $sformatf("WriteUniquePtl with BE all ones from node %0d, line %h", nodes[n], line);
+        node.write_mask_next[line] = '1;
+        node.request(REQ_WRITE_UNIQUE_PTL, line);
+        expect_one_write(line, REQ_WRITE_NO_SNP_FULL, '1, '0, what);
+        expect_memory(line, env.sb.value(line), '0, what);
+      end
+    end
+  endtask
+
+  // Requester bytes and the bytes of a UDP holder together cover the line
+  task automatic run_wuptl_full_cover();
+    int rounds;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 6;
+    for (int r = 0; r < rounds; r++) begin
+      line_t          line;
+      line_mask_t     held;
+      line_mask_t     mask;
+      bit             ok;
+      int             node;
+      bh_tb_rnf_agent writer;
+      string          what;
+      line = line_t'('hE_2000 + r);
+      make_udp(line, ok);
+      if (!ok) continue;
+      held = agent(1).lines[line].valid;
+
+      // Exactly the missing bytes, or those and some of the held ones
+      mask = ~held;
+      if (r % 2 == 1) mask |= {$urandom(), $urandom()};
+      node   = (cfg.use_io && r % 3 != 2) ? cfg.io_id : 3;
+      writer = env.requester(node);
+      what   = $sformatf("WriteUniquePtl from node %0d over UDP, line %h BE %h held %h", node,
+                         line, mask, held);
+      writer.write_mask_next[line] = mask;
+      env.snf.write_log.delete();
+      writer.request(REQ_WRITE_UNIQUE_PTL, line);
+      expect_one_write(line, REQ_WRITE_NO_SNP_FULL, '1, '0, what);
+      if (agent(1).state_of(line) != CS_I)
+        tb_error($sformatf("%s: holder kept %s", what, state_name(agent(1).state_of(line))));
+      expect_memory(line, env.sb.value(line), '0, what);
+    end
+  endtask
+
+  // ===========================================================================
+  // Memory writes of every kind, for the fields of the write data
+  // ===========================================================================
+  // The reference checker compares every flit on the memory port with the
+  // fields of its message. This test gives it a write of each kind.
+  task automatic run_mem_wdata_fields();
+    line_t line;
+    bit    ok;
+
+    // WriteUniqueFull and WriteUniquePtl of the I/O requester
+    if (cfg.use_io) begin
+      line = line_t'('hE_3000);
+      env.requester(cfg.io_id).request(REQ_WRITE_UNIQUE_FULL, line);
+      expect_one_write(line, REQ_WRITE_NO_SNP_FULL, '1, '0, "WriteUniqueFull");
+      line = line_t'('hE_3001);
+      env.requester(cfg.io_id).write_mask_next[line] = line_mask_t'(64'h00FF_00FF_00FF_00FF);
+      env.requester(cfg.io_id).request(REQ_WRITE_UNIQUE_PTL, line);
+      expect_one_write(line, REQ_WRITE_NO_SNP_PTL, line_mask_t'(64'h00FF_00FF_00FF_00FF), '0,
+                       "WriteUniquePtl");
+    end
+
+    // WriteBackFull of a UD line
+    line = line_t'('hE_3002);
+    agent(1).request(REQ_READ_UNIQUE, line);
+    wait_quiet("owner read");
+    void'(agent(1).try_store(line, 1));
+    agent(1).request(REQ_WRITE_BACK_FULL, line);
+    expect_one_write(line, REQ_WRITE_NO_SNP_FULL, '1, '0, "WriteBackFull of UD");
+
+    // Partial snoop data of a UDP holder, written by a CleanInvalid
+    line = line_t'('hE_3003);
+    make_udp(line, ok);
+    if (ok) begin
+      env.snf.write_log.delete();
+      agent(3).request(REQ_CLEAN_INVALID, line);
+      wait_mem_write(line, "CleanInvalid over UDP");
+    end
+
+    // Back-invalidation of a dirty victim
+    begin
+      int unsigned bi_before;
+      line = env.set_line(5, 1);
+      agent(1).request(REQ_READ_UNIQUE, line);
+      wait_quiet("dirty victim");
+      void'(agent(1).try_store(line, 1));
+      fill_set(5, 2, 5, cfg.sf_ways - 1);
+      bi_before = env.sb.bi_snoops;
+      env.snf.write_log.delete();
+      agent(3).request(REQ_READ_SHARED, env.set_line(5, 40));
+      wait_mem_write(line, "back-invalidation of a dirty line");
+      expect_back_invalidation(bi_before, "dirty victim");
+    end
   endtask

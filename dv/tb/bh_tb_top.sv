@@ -267,6 +267,7 @@ module tb;
     if (rst_n === 1'b1) begin
       if (rxreq.flitv === 1'b1) begin
         request = rxreq.flit;
+        req_arrival[int'(request.src_id)*4096+int'(request.txn_id)] = monitor_cycle;
         if (request.opcode == REQ_READ_SHARED)
           read_shared_seen[{request.src_id, request.txn_id}] = monitor_cycle;
       end
@@ -329,6 +330,31 @@ module tb;
       fill_check_present = present;
       fill_check_ask     = 1'b0;
       fill_check_done    = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Filter peek of chosen lines
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (peek_ask) begin
+      peek_presence.delete();
+      peek_owner.delete();
+      foreach (peek_line[k]) begin
+        logic [127:0] presence;
+        int           owner;
+        presence = '0;
+        owner    = -1;
+`ifndef BH_TB_NO_SF_PEEK
+        presence[NUM_RNF-1:0] = dut.u_sf.u_peek.presence_of(peek_line[k]);
+        if (dut.u_sf.u_peek.owner_of(peek_line[k]) >> $clog2(NUM_RNF) != 0)
+          owner = int'(dut.u_sf.u_peek.owner_of(peek_line[k])) % NUM_RNF;
+`endif
+        peek_presence.push_back(presence);
+        peek_owner.push_back(owner);
+      end
+      peek_ask  = 1'b0;
+      peek_done = 1'b1;
     end
   end
 
