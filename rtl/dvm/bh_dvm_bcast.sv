@@ -14,6 +14,7 @@ module bh_dvm_bcast
     input logic                 rst_n,
     input logic [ NODEID_W-1:0] node_id,
     input logic [DVM_NODES-1:0] members,
+    input logic [DVM_NODES-1:0] sync_members,
 
     // Operations in payload order
     input logic                push_valid,
@@ -32,7 +33,7 @@ module bh_dvm_bcast
     input  logic [DVM_PART_W-1:0] snoop_part2,
     input  logic [     QOS_W-1:0] snoop_qos,
 
-    // Capture of the member vector
+    // Capture of the targets
     output logic                 capture_valid,
     output logic [    CTX_W-1:0] capture_ctx,
     output logic [DVM_NODES-1:0] capture_targets,
@@ -121,7 +122,7 @@ module bh_dvm_bcast
   logic                 head_any;
 
   always_comb begin
-    head_targets = members;
+    head_targets = (head.ctx == SYNC_CTX) ? sync_members : members;
     if (head.exclude) head_targets[head.src] = 1'b0;
   end
 

@@ -20,6 +20,7 @@ module bh_dvm_chk
     input logic [DVM_NODES-1:0] syscoreq,
     input logic [DVM_NODES-1:0] syscoack,
     input logic [DVM_NODES-1:0] members,
+    input logic [DVM_NODES-1:0] connected,
     input logic [DVM_NODES-1:0] owed,
 
     // Admission
@@ -68,8 +69,8 @@ module bh_dvm_chk
   logic [DVM_NODES-1:0] ack_rose;
   logic [DVM_NODES-1:0] ack_fell;
   logic [DVM_NODES-1:0] ack_prev_q;
-  logic [DVM_NODES-1:0] members_prev_q;
-  logic [DVM_NODES-1:0] members_prev2_q;
+  logic [DVM_NODES-1:0] connected_prev_q;
+  logic [DVM_NODES-1:0] connected_prev2_q;
   logic [DVM_NODES-1:0] owed_prev_q;
   logic [DVM_NODES-1:0] enable_prev_q;
   logic                 rst_prev_q;
@@ -79,21 +80,21 @@ module bh_dvm_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_high_seen_q <= '0;
-      req_low_seen_q  <= '0;
-      ack_prev_q      <= '0;
-      members_prev_q  <= '0;
-      members_prev2_q <= '0;
-      owed_prev_q     <= '0;
-      enable_prev_q   <= '1;
+      req_high_seen_q   <= '0;
+      req_low_seen_q    <= '0;
+      ack_prev_q        <= '0;
+      connected_prev_q  <= '0;
+      connected_prev2_q <= '0;
+      owed_prev_q       <= '0;
+      enable_prev_q     <= '1;
     end else begin
-      req_high_seen_q <= (req_high_seen_q & ~ack_rose) | (syscoreq & rn_strap & ~syscoack);
-      req_low_seen_q  <= (req_low_seen_q & ~ack_fell) | (~(syscoreq & rn_strap) & syscoack);
-      ack_prev_q      <= syscoack;
-      members_prev_q  <= members;
-      members_prev2_q <= members_prev_q;
-      owed_prev_q     <= owed;
-      enable_prev_q   <= enable;
+      req_high_seen_q   <= (req_high_seen_q & ~ack_rose) | (syscoreq & rn_strap & ~syscoack);
+      req_low_seen_q    <= (req_low_seen_q & ~ack_fell) | (~(syscoreq & rn_strap) & syscoack);
+      ack_prev_q        <= syscoack;
+      connected_prev_q  <= connected;
+      connected_prev2_q <= connected_prev_q;
+      owed_prev_q       <= owed;
+      enable_prev_q     <= enable;
     end
   end
 
@@ -123,15 +124,21 @@ module bh_dvm_chk
       rst_prev_q |-> (ack_fell & owed_prev_q) == '0)
   else $error("SYSCOACK fell while a broadcast owed the node: %h", ack_fell & owed_prev_q);
 
+  // The connected vector holds every member, so this covers membership too
   a_ack_fall_out_two :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_prev_q |-> (ack_fell & (members_prev_q | members_prev2_q)) == '0)
-  else $error("SYSCOACK fell within two cycles of membership");
+      rst_prev_q |-> (ack_fell & (connected_prev_q | connected_prev2_q)) == '0)
+  else $error("SYSCOACK fell within two cycles of being connected");
 
   a_member_acked :
   assert property (@(posedge clk) disable iff (!rst_n)
       (members & ~(syscoack & enable_prev_q & rn_strap)) == '0)
   else $error("member without SYSCOACK, enable or strap: %h", members & ~syscoack);
+
+  a_member_connected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (members & ~connected) == '0 && (connected & ~(syscoack & rn_strap)) == '0)
+  else $error("member not connected, or connected without SYSCOACK or strap");
 
   a_outside_strap :
   assert property (@(posedge clk) disable iff (!rst_n) (syscoack & ~rn_strap & ~ack_prev_q) == '0)
@@ -243,6 +250,7 @@ bind bh_dvm bh_dvm_chk #(
     .syscoreq       (syscoreq),
     .syscoack       (syscoack),
     .members        (dom.members),
+    .connected      (dom.connected),
     .owed           (dom.owed),
     .rxreq_valid    (rxreq.valid),
     .rxreq_ready    (rxreq.ready),

@@ -57,6 +57,8 @@ module bh_dvm_core
   logic      [      CTX_W-1:0] answer_ctx;
   logic                        answer_error;
   logic                        answer_last;
+  logic      [  DVM_NODES-1:0] sync_owed;
+  logic      [  DVM_NODES-1:0] sync_members;
 
   // Sync group
   logic                        sync_push;
@@ -147,6 +149,7 @@ module bh_dvm_core
   ) u_resp (
       .clk            (clk),
       .rst_n          (rst_n),
+      .connected      (dom.connected),
       .rxrsp          (rxrsp),
       .capture_valid  (capture_valid),
       .capture_ctx    (capture_ctx),
@@ -159,8 +162,13 @@ module bh_dvm_core
       .event_type     (rsp_event_type),
       .event_src      (rsp_event_src),
       .event_ctx      (rsp_event_ctx),
-      .owed           (dom.owed)
+      .owed           (dom.owed),
+      .sync_owed      (sync_owed)
   );
+
+  // A Sync broadcast also reaches every connected node that may still hold an
+  // answered, unfinished operation, whatever its ENABLE bit
+  assign sync_members = dom.members | sync_owed;
 
   bh_dvm_bcast #(
       .DVM_ENTRIES(DVM_ENTRIES)
@@ -169,6 +177,7 @@ module bh_dvm_core
       .rst_n          (rst_n),
       .node_id        (node_id),
       .members        (dom.members),
+      .sync_members   (sync_members),
       .push_valid     (push_valid),
       .push_entry     (push_entry),
       .push_src       (push_src),
@@ -194,7 +203,7 @@ module bh_dvm_core
   ) u_sync (
       .clk          (clk),
       .rst_n        (rst_n),
-      .members      (dom.members),
+      .sync_members (sync_members),
       .join_valid   (join_valid),
       .join_entry   (join_entry),
       .join_src     (join_src),

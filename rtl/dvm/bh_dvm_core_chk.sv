@@ -27,6 +27,9 @@ module bh_dvm_core_chk
     input logic                         txsnp_ready,
     input snp_flit_t                    txsnp_flit,
     input logic      [   DVM_NODES-1:0] owed,
+    input logic      [   DVM_NODES-1:0] members,
+    input logic      [   DVM_NODES-1:0] connected,
+    input logic      [   DVM_NODES-1:0] sync_owed,
     input logic                         err_valid,
     input logic      [ERR_EVENTS_W-1:0] err_count,
 
@@ -55,6 +58,8 @@ module bh_dvm_core_chk
     input logic [    CTX_W-1:0] capture_ctx,
     input logic                 capture_row_empty,
     input logic [DVM_NODES-1:0] capture_targets,
+    input logic                 capture_exclude,
+    input logic [ NODEID_W-1:0] capture_src,
     input logic                 walk_p2,
     input logic                 walk_more,
     input logic                 walk_next_valid,
@@ -221,6 +226,33 @@ module bh_dvm_core_chk
   ))
   else $error("captured targets missing from owed");
 
+  // Operations capture members only. A Sync broadcast captures every member
+  // and every connected node that owes a Sync answer, less an excluded
+  // requester.
+  logic [DVM_NODES-1:0] sync_reach;
+  logic [DVM_NODES-1:0] capture_left_out;
+
+  assign sync_reach       = members | (sync_owed & connected);
+  assign capture_left_out = capture_exclude ? (DVM_NODES'(1) << capture_src) : '0;
+
+  a_capture_members :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_valid && capture_ctx != SYNC_CTX |-> (capture_targets & ~members) == '0)
+  else $error("operation captured nodes outside the members: %h", capture_targets & ~members);
+
+  a_capture_sync_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_valid && capture_ctx == SYNC_CTX
+      |-> capture_targets == (sync_reach & ~capture_left_out))
+  else
+    $error(
+        "Sync broadcast captured %h, expected %h", capture_targets, sync_reach & ~capture_left_out
+    );
+
+  a_sync_owed_connected :
+  assert property (@(posedge clk) disable iff (!rst_n) (sync_owed & ~connected) == '0)
+  else $error("node owes a Sync answer while not connected: %h", sync_owed & ~connected);
+
   a_capture_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) capture_valid |-> capture_row_empty)
   else $error("context %0d captured while it still owes answers", capture_ctx);
@@ -296,6 +328,9 @@ bind bh_dvm_core bh_dvm_core_chk #(
     .txsnp_ready      (txsnp.ready),
     .txsnp_flit       (txsnp.flit),
     .owed             (dom.owed),
+    .members          (dom.members),
+    .connected        (dom.connected),
+    .sync_owed        (u_resp.sync_owed),
     .err_valid        (err.valid),
     .err_count        (err.count),
     .valid            (u_table.valid_q),
@@ -320,6 +355,8 @@ bind bh_dvm_core bh_dvm_core_chk #(
     .capture_ctx      (capture_ctx),
     .capture_row_empty(u_resp.owed_q[capture_ctx] == '0),
     .capture_targets  (capture_targets),
+    .capture_exclude  (u_bcast.head.exclude),
+    .capture_src      (u_bcast.head.src),
     .walk_p2          (u_bcast.cur_p2_q),
     .walk_more        (u_bcast.cur_more_q),
     .walk_next_valid  (u_bcast.next_valid_q),

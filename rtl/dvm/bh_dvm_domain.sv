@@ -25,17 +25,19 @@ module bh_dvm_domain
   logic [DVM_NODES-1:0] ack_d;
   logic [DVM_NODES-1:0] member_q;
   logic [DVM_NODES-1:0] member_d;
+  logic [DVM_NODES-1:0] connected_q;
+  logic [DVM_NODES-1:0] connected_d;
   logic [DVM_NODES-1:0] was_out_q;
   logic [DVM_NODES-1:0] ack_fall;
 
   // ===========================================================================
   // Handshake
   // ===========================================================================
-  // A node leaves the member vector as soon as its request falls. Its
-  // acknowledge falls once the vector has shown it out for two cycles, so no
-  // broadcast can still capture it, and no captured broadcast owes it a part
-  // or waits on its answer.
-  assign ack_fall = ack_q & ~request_q & ~member_q & was_out_q & ~dom.owed;
+  // A node leaves the connected vector as soon as its request falls. Its
+  // acknowledge falls once that vector has shown it out for two cycles, so no
+  // broadcast, Sync or other, can still capture it, and no captured broadcast
+  // owes it a part or waits on its answer.
+  assign ack_fall = ack_q & ~request_q & ~connected_q & was_out_q & ~dom.owed;
   assign ack_d = (ack_q | request_q) & ~ack_fall;
 
   assign request_d = ((request_q ~^ ack_q) & syscoreq & rn_strap)
@@ -44,23 +46,27 @@ module bh_dvm_domain
   // The vector rises with the acknowledge, so every broadcast that starts
   // once SYSCOACK is high captures the node. A request that fell before its
   // acknowledge rose goes straight to the fall and never makes a member.
-  assign member_d = ack_d & request_d & syscoreq & enable & rn_strap;
+  assign connected_d = ack_d & request_d & syscoreq & rn_strap;
+  assign member_d = connected_d & enable;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      request_q <= '0;
-      ack_q     <= '0;
-      member_q  <= '0;
-      was_out_q <= '0;
+      request_q   <= '0;
+      ack_q       <= '0;
+      member_q    <= '0;
+      connected_q <= '0;
+      was_out_q   <= '0;
     end else begin
-      request_q <= request_d;
-      ack_q     <= ack_d;
-      member_q  <= member_d;
-      was_out_q <= ~member_q;
+      request_q   <= request_d;
+      ack_q       <= ack_d;
+      member_q    <= member_d;
+      connected_q <= connected_d;
+      was_out_q   <= ~connected_q;
     end
   end
 
-  assign syscoack    = ack_q;
-  assign dom.members = member_q;
+  assign syscoack      = ack_q;
+  assign dom.members   = member_q;
+  assign dom.connected = connected_q;
 
 endmodule

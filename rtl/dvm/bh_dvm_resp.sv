@@ -9,8 +9,9 @@ module bh_dvm_resp
     parameter int DVM_ENTRIES = FULL_DVM_ENTRIES,
     parameter int CTX_W       = $clog2(DVM_ENTRIES + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [DVM_NODES-1:0] connected,
 
     bh_rsp_chan_if.dst rxrsp,
 
@@ -31,10 +32,14 @@ module bh_dvm_resp
     output logic      [NODEID_W-1:0] event_src,
     output logic      [   CTX_W-1:0] event_ctx,
 
-    output logic [DVM_NODES-1:0] owed
+    output logic [DVM_NODES-1:0] owed,
+
+    // Connected nodes that owe a Sync answer
+    output logic [DVM_NODES-1:0] sync_owed
 );
 
   localparam int CONTEXTS = dvm_contexts(DVM_ENTRIES);
+  localparam logic [CTX_W-1:0] SYNC_CTX = CTX_W'(DVM_ENTRIES);
 
   // Targets each context still waits on. Every row is ORed into owed and
   // cleared bit by bit, so the rows are flops.
@@ -94,6 +99,70 @@ module bh_dvm_resp
     owed = '0;
     for (int ctx = 0; ctx < CONTEXTS; ctx++) owed |= owed_q[ctx];
   end
+
+  // ===========================================================================
+  // Sync answers owed
+  // ===========================================================================
+  // A node owes a Sync answer from a non-sync answer until it answers a Sync
+  // broadcast captured after that answer, or leaves the connected vector. A
+  // non-sync answer in the cycle of the capture, or later, clears the pending
+  // bit, so that Sync answer does not settle it.
+  //
+  // The answer and the capture are applied a cycle after they are taken, to
+  // keep the 128-bit update off the answer lookup. The broadcast unit sees
+  // the updated vector, which follows the rule from the cycle after the
+  // answer, and the Sync row still holds the captured targets in that cycle.
+  logic                 answer_valid_q;
+  logic                 answer_sync_q;
+  logic                 answer_connected_q;
+  logic [ NODEID_W-1:0] answer_src_q;
+  logic                 sync_capture_q;
+  logic [DVM_NODES-1:0] sync_owed_q;
+  logic [DVM_NODES-1:0] sync_owed_d;
+  logic [DVM_NODES-1:0] sync_pending_q;
+  logic [DVM_NODES-1:0] sync_pending_d;
+  logic [DVM_NODES-1:0] answer_node;
+  logic [DVM_NODES-1:0] op_answer;
+  logic [DVM_NODES-1:0] op_owing;
+  logic [DVM_NODES-1:0] sync_answer;
+  logic [DVM_NODES-1:0] sync_capture;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_valid_q     <= 1'b0;
+      answer_sync_q      <= 1'b0;
+      answer_connected_q <= 1'b0;
+      answer_src_q       <= '0;
+      sync_capture_q     <= 1'b0;
+    end else begin
+      answer_valid_q     <= answer_valid;
+      answer_sync_q      <= answer_ctx == SYNC_CTX;
+      answer_connected_q <= (source & connected) != '0;
+      answer_src_q       <= answer.src_id;
+      sync_capture_q     <= capture_valid && capture_ctx == SYNC_CTX;
+    end
+  end
+
+  assign answer_node    = DVM_NODES'(1) << answer_src_q;
+  assign op_answer      = (answer_valid_q && !answer_sync_q) ? answer_node : '0;
+  assign op_owing       = answer_connected_q ? op_answer : '0;
+  assign sync_answer    = (answer_valid_q && answer_sync_q) ? answer_node : '0;
+  assign sync_capture   = sync_capture_q ? owed_q[DVM_ENTRIES] : '0;
+
+  assign sync_owed_d    = (sync_owed_q | op_owing) & ~(sync_answer & sync_pending_q) & connected;
+  assign sync_pending_d = (sync_pending_q | sync_capture) & ~op_answer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_owed_q    <= '0;
+      sync_pending_q <= '0;
+    end else begin
+      sync_owed_q    <= sync_owed_d;
+      sync_pending_q <= sync_pending_d;
+    end
+  end
+
+  assign sync_owed = sync_owed_d;
 
   // ===========================================================================
   // Events

@@ -12,7 +12,7 @@ module bh_dvm_sync
 ) (
     input logic                 clk,
     input logic                 rst_n,
-    input logic [DVM_NODES-1:0] members,
+    input logic [DVM_NODES-1:0] sync_members,
 
     // Sync whose payload is in
     input logic                join_valid,
@@ -120,7 +120,7 @@ module bh_dvm_sync
   assign barrier_clear = barrier_q && (snap_q == '0);
 
   always_comb begin
-    targets = members;
+    targets = sync_members;
     if (exclude_q) targets[group_src_q] = 1'b0;
   end
 
