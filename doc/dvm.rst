@@ -456,7 +456,10 @@ The outcome of every place where operations can meet is given below.
      - A broadcast that captured the node still sends it both parts and waits
        for its answer. SYSCOACK falls only afterwards (section 6.1).
    * - an ENABLE bit cleared during a broadcast
-     - Same as the row above, with SYSCOACK unaffected.
+     - A broadcast that captured the node still sends it both parts and waits
+       for its answer, and SYSCOACK is unaffected. Later non-sync broadcasts
+       leave the node out. Later Sync broadcasts reach it while it owes a
+       Sync answer (section 7.3).
    * - CTRL.EARLY_COMP written while operations are in flight
      - Each entry keeps the value taken when its payload arrived (section 5.2).
    * - DBIDResp, Comp and PCrdGrant at one requester
@@ -472,8 +475,9 @@ The outcome of every place where operations can meet is given below.
        the reset. One that does is handled as section 12 states.
    * - a target leaving the domain with operations in hand
      - It finishes them before it drops SYSCOREQ, and answers later pairs
-       only after finishing them (section 9.2), so a Sync that leaves it out
-       still covers them.
+       only after finishing them (section 9.2). It owes no Sync answer once
+       SYSCOREQ is sampled low, and a Sync broadcast that leaves it out still
+       covers them.
 
 6 DVM domain
 ============
@@ -503,12 +507,14 @@ The rules are as follows.
 * SYSCOACK rises one to three cycles after the first cycle in which the node
   samples SYSCOREQ high in OFF. The node then moves to ON if SYSCOREQ is still
   high and to DISCONNECT if it has fallen meanwhile.
-* In ON the node is a member while its ENABLE bit is set (section 6.2).
-* When SYSCOREQ is sampled low in ON, the node leaves the member vector at
-  once (DISCONNECT). SYSCOACK falls once the node has been out of the member
-  vector for two cycles and no broadcast that captured it still owes it a part
-  or waits for its answer. It falls no later than five cycles after the later
-  of the SYSCOREQ fall and the arrival of the last answer owed by that node.
+* In ON the node is connected, and it is a member while its ENABLE bit is
+  set (section 6.2).
+* When SYSCOREQ is sampled low in ON, the node leaves the connected and
+  member vectors at once (DISCONNECT). SYSCOACK falls once the node has been
+  out of the connected vector for two cycles and no broadcast that captured it
+  still owes it a part or waits for its answer. It falls no later than five
+  cycles after the later of the SYSCOREQ fall and the arrival of the last
+  answer owed by that node.
 * A SYSCOREQ that rises again in DISCONNECT is held. SYSCOACK still falls and
   then rises again as from OFF.
 * ENABLE does not take part in the handshake. SYSCOACK rises and falls for a
@@ -520,32 +526,35 @@ when reset ends is answered as a new request.
 6.2 Membership and capture
 --------------------------
 
-NodeID n is a member while it is in ON, its rn_strap bit is set and its bit of
+NodeID n is connected while it is in ON and its rn_strap bit is set,
+whatever its ENABLE bit. It is a member while it is connected and its bit of
 ENABLE0 to ENABLE3 is set. MEMBER0 to MEMBER3 show the member vector. A
-change of SYSCOREQ, SYSCOACK or ENABLE reaches the member vector within two
-cycles.
+change of SYSCOREQ, SYSCOACK or ENABLE reaches the connected and member
+vectors within two cycles.
 
-Software clears the ENABLE bit of a node only while that node is out of the
-domain (SYSCOACK low), or while no requester has a DVMOp outstanding. A
-broadcast that captured the node before the write still reaches it, and the
-node may answer it before the invalidation is finished (section 9.2). A Sync
-broadcast that starts after the write leaves the node out, as it does a node
-that drops SYSCOREQ, so the Sync cannot wait for that node's unfinished
-operations. A node that merely holds no answered and unfinished operation at
-the time of the write is therefore not safe to remove.
+Each broadcast captures its targets once, when it starts, and walks that copy.
+A non-sync broadcast captures the members. A Sync broadcast captures the
+members and every connected node that owes a Sync answer (section 7.3). Each
+context keeps the set of captured targets that still owe an answer. The
+capture falls no earlier than the arrival of the payload (for a Sync
+broadcast, the clearing of its barrier) and no later than the cycle before
+the first SnpDVMOp FLITV of the broadcast. A node whose membership,
+connection and owed Sync answer stay the same from two cycles before that
+interval to its end is captured exactly when its broadcast's rule names it.
+For a node where one of them changes in that time the outcome is free, but
+the node receives both parts or neither, and SYSCOACK stays high until an
+answer that it owes has arrived.
 
-Each broadcast captures the member vector once, when it starts, and walks that
-copy. Each context keeps the set of captured targets that still owe an
-answer. The capture falls no earlier than the arrival of the payload (for a
-Sync broadcast, the clearing of its barrier) and no later than the cycle
-before the first SnpDVMOp FLITV of the broadcast. A node whose membership is
-the same from two cycles before that interval to its end is captured exactly
-when it is a member. For a node whose membership changes in that time the
-outcome is free, but the node receives both parts or neither, and SYSCOACK
-stays high until an answer that it owes has arrived.
+Clearing the ENABLE bit of a node stops the non-sync broadcasts that start
+after the write has reached the member vector. The node still receives the
+pairs of broadcasts that captured it before, and the pairs of Sync broadcasts
+while it owes a Sync answer. Software may clear or set an ENABLE bit at any
+time.
 
-A node is never sent a snoop while its SYSCOACK is low, and never sent the
-snoop of a broadcast that started while it was not a member.
+A node is never sent a snoop while its SYSCOACK is low. It is never sent the
+snoop of a non-sync broadcast that started while it was not a member, nor the
+snoop of a Sync broadcast that started while it was neither a member nor a
+connected node that owed a Sync answer.
 
 7 Sync barrier
 ==============
@@ -578,9 +587,23 @@ enters the queue before its barrier clears.
 7.3 Targets of a Sync broadcast
 -------------------------------
 
-The Sync broadcast goes to every member captured when it starts. When every
-Sync of the group comes from one requester, that requester is left out. When
-the group holds Syncs of two or more requesters, no member is left out.
+The Sync broadcast goes to every node that is a member, or connected and
+owing a Sync answer, when it starts (section 6.2). When every Sync of the
+group comes from one requester, that requester is left out. When the group
+holds Syncs of two or more requesters, no node is left out.
+
+NodeID n owes a Sync answer from the cycle after the node takes a SnpResp from
+n that a non-sync context (TxnID below DVM_ENTRIES) owed. It owes one until
+either of the following happens:
+
+* The node takes n's SnpResp to a Sync broadcast that captured n after n's
+  last such non-sync answer. A non-sync answer taken in the cycle of that
+  capture, or later, keeps n owing.
+* n stops being connected, that is, SYSCOREQ is sampled low in ON.
+
+A non-sync answer taken while n is not connected does not make n owe a Sync
+answer. A node whose ENABLE bit is clear therefore still receives the Sync
+pairs that cover every non-sync operation it has answered.
 
 7.4 Errors reported by a Sync
 -----------------------------
@@ -615,9 +638,12 @@ had the DBIDResp of Y. The argument runs as follows.
    either part of the Sync. By the target rule of section 9.2 it finishes Y
    before it answers the Sync.
 4. S gets Comp only after every target of the Sync broadcast has answered.
-   The guarantee covers the members that the Sync broadcast captures. A
-   target of Y that has left the domain meanwhile finished Y before it
-   dropped SYSCOREQ, or before it answered Y (section 9.2).
+   A target of Y that is still connected either owes a Sync answer, so the
+   Sync broadcast captures it unless it is the requester left out
+   (section 7.3), or it has answered a Sync pair captured after its answer to
+   Y and so finished Y first. A target of Y that has left the domain
+   meanwhile finished Y before it dropped SYSCOREQ, or before it answered Y
+   (section 9.2).
 
 This holds with early Comp and with a Sync sent before the Comp of Y. The
 barrier waits only on answers that targets give without waiting on anything,
