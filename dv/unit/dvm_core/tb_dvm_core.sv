@@ -879,7 +879,9 @@ module tb_dvm_core;
     end
   end
 
-  assign dom.members = member_set;
+  // Every node is enabled here, so the connected vector is the member vector
+  assign dom.members   = member_set;
+  assign dom.connected = member_set;
 
   task automatic drain(input int limit);
     int start;
