@@ -89,6 +89,7 @@ module bh_fv_dvm_core
   assign alloc.alloc_part1  = alloc_sync ? SYNC_PART1 : TLBI_PART1;
 
   assign dom.members        = DVM_NODES'(members);
+  assign dom.connected      = DVM_NODES'(members);
   assign cfg.early_comp     = early_comp;
   assign txrsp.ready        = txrsp_ready;
   assign txsnp.ready        = txsnp_ready;

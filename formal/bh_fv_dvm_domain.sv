@@ -149,6 +149,7 @@ module bh_fv_dvm_domain
   logic [      IDS-1:0]             ack;
   logic [      IDS-1:0]             request;
   logic [      IDS-1:0]             members;
+  logic [      IDS-1:0]             connected;
 
   logic [ CONTEXTS-1:0][   IDS-1:0] owed_q;
   logic [ CONTEXTS-1:0][   IDS-1:0] p1_q;
@@ -158,6 +159,8 @@ module bh_fv_dvm_domain
   logic [      IDS-1:0]             ack_prev_q;
   logic [      IDS-1:0]             members_prev_q;
   logic [      IDS-1:0]             members_prev2_q;
+  logic [      IDS-1:0]             connected_prev_q;
+  logic [      IDS-1:0]             connected_prev2_q;
   logic [      IDS-1:0]             high_seen_q;
   logic [      IDS-1:0]             low_seen_q;
   logic [    NODES-1:0]             strap_q;
@@ -187,6 +190,7 @@ module bh_fv_dvm_domain
   assign ack = IDS'(syscoack);
   assign request = IDS'(syscoreq & rn_strap);
   assign members = IDS'(dom.members);
+  assign connected = IDS'(dom.connected);
   assign rose = ack & ~ack_prev_q;
   assign fell = ~ack & ack_prev_q;
 
@@ -197,18 +201,20 @@ module bh_fv_dvm_domain
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owed_q          <= '0;
-      p1_q            <= '0;
-      p2_q            <= '0;
-      owed_prev_q     <= '0;
-      ack_prev_q      <= '0;
-      members_prev_q  <= '0;
-      members_prev2_q <= '0;
-      high_seen_q     <= '0;
-      low_seen_q      <= '0;
-      rise_wait_q     <= '0;
-      fall_wait_q     <= '0;
-      answer_wait_q   <= '0;
+      owed_q            <= '0;
+      p1_q              <= '0;
+      p2_q              <= '0;
+      owed_prev_q       <= '0;
+      ack_prev_q        <= '0;
+      members_prev_q    <= '0;
+      members_prev2_q   <= '0;
+      connected_prev_q  <= '0;
+      connected_prev2_q <= '0;
+      high_seen_q       <= '0;
+      low_seen_q        <= '0;
+      rise_wait_q       <= '0;
+      fall_wait_q       <= '0;
+      answer_wait_q     <= '0;
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         for (int n = 0; n < IDS; n++) begin
@@ -229,6 +235,8 @@ module bh_fv_dvm_domain
       ack_prev_q <= ack;
       members_prev_q <= members;
       members_prev2_q <= members_prev_q;
+      connected_prev_q <= connected;
+      connected_prev2_q <= connected_prev_q;
 
       // Request levels seen since the acknowledge last changed
       high_seen_q <= (high_seen_q & ~(rose | fell)) | request;
@@ -294,6 +302,11 @@ module bh_fv_dvm_domain
   a_fall_out_two :
   assert property (@(posedge clk) !rst_n || (fell & (members_prev_q | members_prev2_q)) == '0);
 
+  // The same for the connected vector, so that no Sync broadcast can capture
+  // a node whose SYSCOACK falls
+  a_fall_out_two_connected :
+  assert property (@(posedge clk) !rst_n || (fell & (connected_prev_q | connected_prev2_q)) == '0);
+
   // Only nodes with SYSCOACK high are captured or snooped
   a_capture_ack :
   assert property (@(posedge clk) !rst_n || !capture_valid || (IDS'(capture_targets) & ~ack) == '0);
@@ -316,6 +329,13 @@ module bh_fv_dvm_domain
 
   a_member_ack :
   assert property (@(posedge clk) !rst_n || (members & ~ack) == '0);
+
+  // Every member is connected, and every connected node has SYSCOACK high
+  a_member_connected :
+  assert property (@(posedge clk) !rst_n || (members & ~connected) == '0);
+
+  a_connected_ack :
+  assert property (@(posedge clk) !rst_n || (connected & ~(ack & IDS'(rn_strap))) == '0);
 
   // Handshake bounds of the specification. The fall may wait for the later
   // of the request fall and the last owed answer. An answer reaches the core

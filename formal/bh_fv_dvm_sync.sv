@@ -35,7 +35,8 @@ module bh_fv_dvm_sync
 
     input logic             txrsp_ready,
     input logic             txsnp_ready,
-    input logic [NODES-1:0] members
+    input logic [NODES-1:0] members,
+    input logic [NODES-1:0] connected
 );
 
   localparam int E = DVM_ENTRIES;
@@ -60,7 +61,8 @@ module bh_fv_dvm_sync
   // Design
   // ===========================================================================
   // NodeIDs at and above NODES are never members, and NodeIDs from IDS up
-  // never request or answer. The member vector is otherwise free each cycle.
+  // never request or answer. The member and connected vectors are otherwise
+  // free each cycle, with every member connected.
   bh_dvm_alloc_if #(.ENTRIES(E)) alloc ();
   bh_dvm_dom_if dom ();
   bh_dvm_cfg_if #(.ENTRIES(E)) cfg ();
@@ -76,6 +78,7 @@ module bh_fv_dvm_sync
   assign alloc.alloc_qos    = '0;
   assign alloc.alloc_part1  = alloc_sync ? DVM_PART_W'(DVM_SYNC) : '0;
   assign dom.members        = DVM_NODES'(members);
+  assign dom.connected      = DVM_NODES'(connected);
   assign cfg.early_comp     = early_comp;
   assign txrsp.ready        = txrsp_ready;
   assign txsnp.ready        = txsnp_ready;
@@ -260,6 +263,32 @@ module bh_fv_dvm_sync
     end
   end
 
+  // Nodes that owe a Sync answer, as the specification defines them from the
+  // answers taken, the Sync captures and the connected vector
+  logic           answer_taken;
+  logic [IDS-1:0] answer_node;
+  logic [IDS-1:0] op_answer;
+  logic [IDS-1:0] sync_answer;
+  logic [IDS-1:0] sync_capture;
+  logic [IDS-1:0] sync_owed_q;
+  logic [IDS-1:0] settles_q;
+
+  assign answer_taken = rsp_valid && int'(rsp_ctx) < CONTEXTS && owed_q[rsp_ctx][rsp_src];
+  assign answer_node = answer_taken ? (IDS'(1) << rsp_src) : '0;
+  assign op_answer = rsp_ctx != SYNC_CTX ? answer_node : '0;
+  assign sync_answer = rsp_ctx == SYNC_CTX ? answer_node : '0;
+  assign sync_capture = capture_valid && capture_ctx == SYNC_CTX ? IDS'(capture_targets) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_owed_q <= '0;
+      settles_q   <= '0;
+    end else begin
+      sync_owed_q <= (sync_owed_q | op_answer) & ~(sync_answer & settles_q) & IDS'(connected);
+      settles_q   <= (settles_q | sync_capture) & ~op_answer;
+    end
+  end
+
   // ===========================================================================
   // Environment
   // ===========================================================================
@@ -267,6 +296,9 @@ module bh_fv_dvm_sync
   // context owes are allowed and must be dropped.
   m_alloc_room :
   assume property (@(posedge clk) !alloc_valid || alloc.free_count != '0);
+
+  m_member_connected :
+  assume property (@(posedge clk) (members & ~connected) == '0);
 
   m_answer_after_parts :
   assume property (@(posedge clk) !answer_early);
@@ -290,6 +322,7 @@ module bh_fv_dvm_sync
   logic ok_sync_capture;
   logic ok_status;
   logic ok_snoop_parts;
+  logic ok_sync_targets;
   logic ok_all;
 
   // No SnpDVMOp of the Sync context and no Sync Comp while a snapshot entry
@@ -326,9 +359,28 @@ module bh_fv_dvm_sync
   // Each target of a context gets P1 and then P2 once per capture
   assign ok_snoop_parts = !snoop_fire || snoop_legal;
 
+  // A Sync broadcast captures every member and every connected node that
+  // owes a Sync answer. Its requester is left out only when every Sync of the
+  // group comes from it.
+  logic [IDS-1:0] group_nodes;
+  logic [IDS-1:0] left_out;
+  logic [IDS-1:0] sync_expected;
+
+  always_comb begin
+    group_nodes = '0;
+    for (int e = 0; e < E; e++) begin
+      if (group_q[e]) group_nodes |= IDS'(1) << src_q[e];
+    end
+  end
+
+  assign left_out = (group_nodes & (group_nodes - 1'b1)) == '0 ? group_nodes : '0;
+  assign sync_expected = (IDS'(members) | (sync_owed_q & IDS'(connected))) & ~left_out;
+  assign ok_sync_targets = !(capture_valid && capture_ctx == SYNC_CTX)
+                        || capture_targets == DVM_NODES'(sync_expected);
+
   assign ok_all = ok_snoop_barrier && ok_comp_barrier && ok_push_barrier && ok_snapshot
                && ok_free_answered && ok_comp_group && ok_close_idle && ok_sync_capture
-               && ok_status && ok_snoop_parts;
+               && ok_status && ok_snoop_parts && ok_sync_targets;
 
   if (SPLIT) begin : g_split
     a_snoop_barrier :
@@ -360,6 +412,9 @@ module bh_fv_dvm_sync
 
     a_snoop_parts :
     assert property (@(posedge clk) !rst_n || ok_snoop_parts);
+
+    a_sync_targets :
+    assert property (@(posedge clk) !rst_n || ok_sync_targets);
   end else begin : g_all
     a_sync :
     assert property (@(posedge clk) !rst_n || ok_all);
@@ -370,5 +425,8 @@ module bh_fv_dvm_sync
 
   c_comp_after_snapshot :
   cover property (@(posedge clk) rst_n && sync_comp && snapped_q);
+
+  c_sync_owing_node :
+  cover property (@(posedge clk) rst_n && (sync_capture & ~IDS'(members)) != '0);
 
 endmodule

@@ -36,7 +36,11 @@ module bh_sva_dvm_sync
     input logic                   close,
     input logic                   sync_push,
     input logic [DVM_ENTRIES-1:0] rtl_snap,
-    input logic                   sync_bcast
+    input logic                   sync_bcast,
+
+    // Domain
+    input logic [DVM_NODES-1:0] members,
+    input logic [DVM_NODES-1:0] connected
 );
 
   localparam int E = DVM_ENTRIES;
@@ -149,6 +153,44 @@ module bh_sva_dvm_sync
     end
   end
 
+  // Nodes that owe a Sync answer, from the answers taken, the Sync captures
+  // and the connected vector
+  logic [DVM_NODES-1:0] answer_node;
+  logic [DVM_NODES-1:0] op_answer;
+  logic [DVM_NODES-1:0] sync_answer;
+  logic [DVM_NODES-1:0] sync_capture;
+  logic [DVM_NODES-1:0] sync_owed_q;
+  logic [DVM_NODES-1:0] settles_q;
+
+  assign answer_node = answer && owed_q[answer_ctx][rxrsp_flit.src_id]
+                     ? (DVM_NODES'(1) << rxrsp_flit.src_id) : '0;
+  assign op_answer = answer_ctx != SYNC_CTX ? answer_node : '0;
+  assign sync_answer = answer_ctx == SYNC_CTX ? answer_node : '0;
+  assign sync_capture = capture_valid && capture_ctx == SYNC_CTX ? capture_targets : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_owed_q <= '0;
+      settles_q   <= '0;
+    end else begin
+      sync_owed_q <= (sync_owed_q | op_answer) & ~(sync_answer & settles_q) & connected;
+      settles_q   <= (settles_q | sync_capture) & ~op_answer;
+    end
+  end
+
+  // The requester is left out only when every Sync of the group comes from it
+  logic [DVM_NODES-1:0] group_nodes;
+  logic [DVM_NODES-1:0] left_out;
+
+  always_comb begin
+    group_nodes = '0;
+    for (int e = 0; e < E; e++) begin
+      if (group_q[e]) group_nodes |= DVM_NODES'(1) << src_q[e];
+    end
+  end
+
+  assign left_out = (group_nodes & (group_nodes - 1'b1)) == '0 ? group_nodes : '0;
+
   // Checks start one cycle after a reset has been applied
   logic live_q;
 
@@ -217,6 +259,12 @@ module bh_sva_dvm_sync
                                     && !p2_q[snoop_ctx][txsnp_flit.tgt_id]
                                   : !p1_q[snoop_ctx][txsnp_flit.tgt_id]))
   else $error("SnpDVMOp out of order or to a node not captured");
+
+  a_sync_targets :
+  assert property (@(posedge clk) disable iff (!live_q)
+      capture_valid && capture_ctx == SYNC_CTX
+      |-> capture_targets == ((members | (sync_owed_q & connected)) & ~left_out))
+  else $error("Sync broadcast captured %h", capture_targets);
   // verilog_format: on
 
 endmodule
@@ -249,5 +297,7 @@ bind bh_dvm_core bh_sva_dvm_sync #(
     .close          (u_sync.close),
     .sync_push      (sync_push),
     .rtl_snap       (u_sync.snap_q),
-    .sync_bcast     (sync_in_flight)
+    .sync_bcast     (sync_in_flight),
+    .members        (dom.members),
+    .connected      (dom.connected)
 );

@@ -41,6 +41,8 @@ module bh_sva_dvm_sync_tb;
   logic                      txrsp_ready = 1'b0;
   logic                      txsnp_ready = 1'b0;
   logic        [  NODES-1:0] members = '0;
+  logic        [  NODES-1:0] connected = '0;
+  logic        [  NODES-1:0] enabled = '1;
 
   int unsigned               cycle = 0;
   int unsigned               sync_comps = 0;
@@ -67,7 +69,8 @@ module bh_sva_dvm_sync_tb;
       .rsp_error  (rsp_error),
       .txrsp_ready(txrsp_ready),
       .txsnp_ready(txsnp_ready),
-      .members    (members)
+      .members    (members),
+      .connected  (connected)
   );
 
   // ===========================================================================
@@ -114,7 +117,9 @@ module bh_sva_dvm_sync_tb;
 
     txrsp_ready = $urandom_range(3) != 0;
     txsnp_ready = $urandom_range(3) != 0;
-    if ($urandom_range(39) == 0) members[$urandom_range(NODES-1)] ^= 1'b1;
+    if ($urandom_range(39) == 0) connected[$urandom_range(NODES-1)] ^= 1'b1;
+    if ($urandom_range(59) == 0) enabled[$urandom_range(NODES-1)] ^= 1'b1;
+    members = connected & enabled;
   end
 
   // ===========================================================================

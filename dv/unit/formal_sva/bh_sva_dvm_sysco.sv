@@ -19,6 +19,7 @@ module bh_sva_dvm_sysco
     input logic [DVM_NODES-1:0] syscoreq,
     input logic [DVM_NODES-1:0] syscoack,
     input logic [DVM_NODES-1:0] members,
+    input logic [DVM_NODES-1:0] connected,
 
     // Broadcast start, snoops and answers at the operation core
     input logic                      capture_valid,
@@ -43,14 +44,16 @@ module bh_sva_dvm_sysco
   logic [DVM_NODES-1:0]                ack_prev_q;
   logic [DVM_NODES-1:0]                members_prev_q;
   logic [DVM_NODES-1:0]                members_prev2_q;
+  logic [DVM_NODES-1:0]                connected_prev_q;
+  logic [DVM_NODES-1:0]                connected_prev2_q;
   logic [DVM_NODES-1:0]                high_seen_q;
   logic [DVM_NODES-1:0]                low_seen_q;
   logic [DVM_NODES-1:0]                request;
   logic [DVM_NODES-1:0]                rose;
   logic [DVM_NODES-1:0]                fell;
-  logic [   WAIT_W-1:0]                rise_wait_q     [DVM_NODES];
-  logic [   WAIT_W-1:0]                fall_wait_q     [DVM_NODES];
-  logic [   WAIT_W-1:0]                answer_wait_q   [DVM_NODES];
+  logic [   WAIT_W-1:0]                rise_wait_q       [DVM_NODES];
+  logic [   WAIT_W-1:0]                fall_wait_q       [DVM_NODES];
+  logic [   WAIT_W-1:0]                answer_wait_q     [DVM_NODES];
   logic                                answer;
 
   assign request = syscoreq & rn_strap;
@@ -66,13 +69,15 @@ module bh_sva_dvm_sysco
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owed_q          <= '0;
-      owed_prev_q     <= '0;
-      ack_prev_q      <= '0;
-      members_prev_q  <= '0;
-      members_prev2_q <= '0;
-      high_seen_q     <= '0;
-      low_seen_q      <= '0;
+      owed_q            <= '0;
+      owed_prev_q       <= '0;
+      ack_prev_q        <= '0;
+      members_prev_q    <= '0;
+      members_prev2_q   <= '0;
+      connected_prev_q  <= '0;
+      connected_prev2_q <= '0;
+      high_seen_q       <= '0;
+      low_seen_q        <= '0;
       for (int n = 0; n < DVM_NODES; n++) begin
         rise_wait_q[n]   <= '0;
         fall_wait_q[n]   <= '0;
@@ -90,6 +95,8 @@ module bh_sva_dvm_sysco
       ack_prev_q <= syscoack;
       members_prev_q <= members;
       members_prev2_q <= members_prev_q;
+      connected_prev_q <= connected;
+      connected_prev2_q <= connected_prev_q;
       high_seen_q <= (high_seen_q & ~(rose | fell)) | request;
       low_seen_q <= (low_seen_q & ~(rose | fell)) | ~request;
 
@@ -131,6 +138,11 @@ module bh_sva_dvm_sysco
       (fell & (members_prev_q | members_prev2_q)) == '0)
   else $error("SYSCOACK fell within two cycles of membership: %h", fell & members_prev_q);
 
+  a_fall_out_two_connected :
+  assert property (@(posedge clk) disable iff (!live_q)
+      (fell & (connected_prev_q | connected_prev2_q)) == '0)
+  else $error("SYSCOACK fell within two cycles of being connected: %h", fell & connected_prev_q);
+
   a_capture_ack :
   assert property (@(posedge clk) disable iff (!live_q)
       capture_valid |-> (capture_targets & ~syscoack) == '0)
@@ -159,6 +171,14 @@ module bh_sva_dvm_sysco
   a_member_ack :
   assert property (@(posedge clk) disable iff (!live_q) (members & ~syscoack) == '0)
   else $error("member with SYSCOACK low");
+
+  a_member_connected :
+  assert property (@(posedge clk) disable iff (!live_q) (members & ~connected) == '0)
+  else $error("member outside the connected vector");
+
+  a_connected_ack :
+  assert property (@(posedge clk) disable iff (!live_q) (connected & ~(syscoack & rn_strap)) == '0)
+  else $error("connected node with SYSCOACK low or outside the strap");
 
   for (genvar n = 0; n < DVM_NODES; n++) begin : g_bound
     a_rise_bound :

@@ -11,6 +11,7 @@ bind bh_dvm bh_sva_dvm_sysco #(
     .syscoreq       (syscoreq),
     .syscoack       (syscoack),
     .members        (dom.members),
+    .connected      (dom.connected),
     .capture_valid  (u_core.capture_valid),
     .capture_ctx    (u_core.capture_ctx),
     .capture_targets(u_core.capture_targets),

@@ -172,6 +172,7 @@ bind bh_fv_dvm_domain bh_sva_dvm_sysco #(
     .syscoreq       (DVM_NODES'(syscoreq)),
     .syscoack       (syscoack),
     .members        (dom.members),
+    .connected      (dom.connected),
     .capture_valid  (capture_valid),
     .capture_ctx    (capture_ctx),
     .capture_targets(capture_targets),
