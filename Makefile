@@ -7,6 +7,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/equiv.mk
 include tools/gls.mk
+include tools/sta.mk
 -include model/model.mk
 include formal/formal.mk
 include dv/cov/cov.mk
