@@ -30,7 +30,7 @@ module bh_datapath
   localparam int RAM_WIDTH = 64;
   localparam int RAM_BANKS = DATA_W / RAM_WIDTH;
   localparam int RESERVED = 2;
-  localparam int LOOKUPS = 5;
+  localparam int LOOKUPS = 6;
   localparam int REQ_DEPTH = 4;
 
   localparam int LK_WRITE = 0;
@@ -38,6 +38,7 @@ module bh_datapath
   localparam int LK_MEM_REQ = 2;
   localparam int LK_CD = 3;
   localparam int LK_ATOMIC = 4;
+  localparam int LK_MEM_DATA = 5;
 
   // ===========================================================================
   // Parameter checks
@@ -169,6 +170,9 @@ module bh_datapath
       .lookup_line         (lookup_line[LK_WRITE]),
       .lookup_operand_valid(lookup_operand_valid[LK_WRITE]),
       .lookup_operand_line (lookup_operand_line[LK_WRITE]),
+      .mem_lookup_txn_id   (lookup_txn_id[LK_MEM_DATA]),
+      .mem_lookup_hit      (lookup_hit[LK_MEM_DATA]),
+      .mem_lookup_line     (lookup_line[LK_MEM_DATA]),
       .clear_valid         (clear_valid),
       .clear_line          (clear_line),
       .clear_operand_valid (clear_operand_valid),

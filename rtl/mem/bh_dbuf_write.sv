@@ -17,12 +17,15 @@ module bh_dbuf_write
     bh_dat_chan_if.mon rxdat,
     bh_dat_chan_if.dst mem_rxdat,
 
-    // Line lookup of the selected flit
+    // Line lookup of the requester flit and of the memory flit
     output logic [TXNID_W-1:0] lookup_txn_id,
     input  logic               lookup_hit,
     input  logic [ LINE_W-1:0] lookup_line,
     input  logic               lookup_operand_valid,
     input  logic [ LINE_W-1:0] lookup_operand_line,
+    output logic [TXNID_W-1:0] mem_lookup_txn_id,
+    input  logic               mem_lookup_hit,
+    input  logic [ LINE_W-1:0] mem_lookup_line,
 
     // Allocation clears the line state
     input logic              clear_valid,
@@ -104,7 +107,16 @@ module bh_dbuf_write
   assign from_req        = rxdat.valid;
   assign in_valid        = rxdat.valid || (mem_rxdat.valid && mem_rxdat.ready);
   assign flit            = from_req ? rxdat.flit : mem_rxdat.flit;
-  assign lookup_txn_id   = flit.txn_id;
+
+  // Both ports are looked up and the port select picks the result, because
+  // the requester valid arrives late and would otherwise lead the lookup.
+  logic              flit_hit;
+  logic [LINE_W-1:0] flit_line;
+
+  assign lookup_txn_id     = rxdat.flit.txn_id;
+  assign mem_lookup_txn_id = mem_rxdat.flit.txn_id;
+  assign flit_hit          = from_req ? lookup_hit : mem_lookup_hit;
+  assign flit_line         = from_req ? lookup_line : mem_lookup_line;
 
   // ===========================================================================
   // Classify
@@ -136,11 +148,11 @@ module bh_dbuf_write
 
   assign takes_flit  = in_valid && (is_req_write || is_snoop_data || is_mem_data);
   assign overwrite   = is_req_write;
-  assign hit         = takes_flit && lookup_hit;
+  assign hit         = takes_flit && flit_hit;
   assign half        = flit.data_id[1];
 
   // Requester data of an atomic is its operand and has a line of its own
-  assign target_line = (is_req_write && lookup_operand_valid) ? lookup_operand_line : lookup_line;
+  assign target_line = (is_req_write && lookup_operand_valid) ? lookup_operand_line : flit_line;
 
   // ===========================================================================
   // DataCheck and poison
@@ -149,11 +161,9 @@ module bh_dbuf_write
   logic [    BE_W-1:0] check_bad;
   logic [    BE_W-1:0] old_valid;
   logic [    BE_W-1:0] write_mask;
-  logic [POISON_W-1:0] old_poison;
   logic [POISON_W-1:0] granule_bad;
-  logic [POISON_W-1:0] granule_touched;
-  logic [POISON_W-1:0] granule_whole;
-  logic [POISON_W-1:0] new_poison;
+  logic [    BE_W-1:0] line_mask   [DATA_LINES];
+  logic [POISON_W-1:0] new_poison  [DATA_LINES];
   logic                check_error;
   logic                data_error;
   logic                skip_fill;
@@ -165,30 +175,41 @@ module bh_dbuf_write
   assign data_error  = (flit.resp_err == RESP_ERR_DERR);
 
   assign old_valid   = byte_valid[target_line][half*HALF_BYTES+:HALF_BYTES];
-  assign old_poison  = poison[target_line][half*POISON_W+:POISON_W];
   // NDERR memory data fills nothing. Only snooped bytes then stay valid, and
   // a merge or a failed atomic writes just those with WriteNoSnpPtl.
   assign skip_fill   = is_mem_data && (flit.resp_err == RESP_ERR_NDERR);
-  assign write_mask  = overwrite ? offered : (offered & ~old_valid & {BE_W{!skip_fill}});
+
+  function automatic logic [BE_W-1:0] fill_mask(input logic [BE_W-1:0] valid,
+                                                input logic [BE_W-1:0] bytes, input logic replace,
+                                                input logic skip);
+    return replace ? bytes : (bytes & ~valid & {BE_W{!skip}});
+  endfunction
+
+  assign write_mask = fill_mask(old_valid, offered, overwrite, skip_fill);
 
   always_comb begin
     for (int granule = 0; granule < POISON_W; granule++) begin
       granule_bad[granule] = flit.poison[granule] || data_error
           || (|check_bad[granule*GRANULE_BYTES+:GRANULE_BYTES]);
-      granule_touched[granule] = |write_mask[granule*GRANULE_BYTES+:GRANULE_BYTES];
-      granule_whole[granule] = &write_mask[granule*GRANULE_BYTES+:GRANULE_BYTES];
     end
   end
 
-  // A granule written whole by the requester takes the new poison alone,
-  // any other write can only add poison.
+  // Every line computes its new poison from its own registers, and the line
+  // lookup only selects the line that takes it. This keeps the lookup out of
+  // the mask and poison logic, a full-size timing path. A granule written
+  // whole by the requester takes the new poison alone, any other write can
+  // only add poison.
   always_comb begin
-    for (int granule = 0; granule < POISON_W; granule++) begin
-      if (overwrite && granule_whole[granule]) begin
-        new_poison[granule] = granule_bad[granule];
-      end else begin
-        new_poison[granule] = old_poison[granule]
-            || (granule_touched[granule] && granule_bad[granule]);
+    for (int line = 0; line < DATA_LINES; line++) begin
+      line_mask[line] =
+          fill_mask(byte_valid[line][half*HALF_BYTES+:HALF_BYTES], offered, overwrite, skip_fill);
+      for (int granule = 0; granule < POISON_W; granule++) begin
+        if (overwrite && (&line_mask[line][granule*GRANULE_BYTES+:GRANULE_BYTES])) begin
+          new_poison[line][granule] = granule_bad[granule];
+        end else begin
+          new_poison[line][granule] = poison[line][half*POISON_W+granule]
+              || ((|line_mask[line][granule*GRANULE_BYTES+:GRANULE_BYTES]) && granule_bad[granule]);
+        end
       end
     end
   end
@@ -226,7 +247,11 @@ module bh_dbuf_write
     end else begin
       if (hit) begin
         byte_valid[target_line][half*HALF_BYTES+:HALF_BYTES] <= old_valid | write_mask;
-        poison[target_line][half*POISON_W+:POISON_W]         <= new_poison;
+        for (int line = 0; line < DATA_LINES; line++) begin
+          if (target_line == LINE_W'(line)) begin
+            poison[line][half*POISON_W+:POISON_W] <= new_poison[line];
+          end
+        end
 
         if (is_req_write) begin
           if (wr_last) begin
@@ -287,7 +312,7 @@ module bh_dbuf_write
       wd_valid      <= wr_last;
       rd_done_valid <= rd_last;
       // An unknown snoop data flit is logged by the snoop engine alone
-      err_valid     <= (takes_flit && !lookup_hit && !is_snoop_data) || (hit && check_error);
+      err_valid     <= (takes_flit && !flit_hit && !is_snoop_data) || (hit && check_error);
     end
   end
 
@@ -303,8 +328,8 @@ module bh_dbuf_write
     rd_done_resp_err <= rd_err_merged;
     err_src_id       <= flit.src_id;
     err_idx          <= flit.txn_id[IDX_W-1:0];
-    err_line_known   <= lookup_hit;
-    if (!lookup_hit) begin
+    err_line_known   <= flit_hit;
+    if (!flit_hit) begin
       err_type <= ERR_UNKNOWN_DBID;
     end else if (from_req) begin
       err_type <= ERR_REQ_DATA_CHECK;
