@@ -323,7 +323,8 @@ come from a later case-by-case review of the node's RTL against its
 datasheet, by a reviewer who had no part in the design. The datasheet
 (the Bhavnagar DVM Node Datasheet) states every fix. The tests named below
 are in the node's test lists (dv/tests/cases/dvm*.list) and pass in make
-test, except the two of C1 and C2, which are listed as known failures. The proofs run in make formal (formal/README.rst). The Sync model runs in make model, outside CI.
+test. The proofs run in make formal (formal/README.rst). The Sync model runs
+in make model, outside CI, and does not model the ENABLE mask.
 
 .. list-table::
    :header-rows: 1
@@ -469,22 +470,27 @@ test, except the two of C1 and C2, which are listed as known failures. The proof
        node 0 out, and the Sync completes while node 0 still holds the
        translation.
      - high
-     - Software clears an ENABLE bit only while the node is out of the
-       domain or while no requester has a DVMOp outstanding (datasheet
-       section 6.2). No design change.
-     - dvm_review_enable_edge drives the sequence that the rule now forbids
-       and fails, as listed in the known issues
-     - rule added, test kept failing
+     - A Sync broadcast also captures every connected node that has answered
+       a non-sync operation since it last answered a Sync broadcast, whatever
+       its ENABLE bit (datasheet section 7.3). The ENABLE rule is withdrawn.
+       This also covers an operation whose entry was free before the Sync
+       was sent.
+     - dvm_review_enable_edge, dvm_review_enable_sync (and its reduced
+       variant), dvm_review_enable_held, dvm_review_enable_churn, and the
+       Sync proof (make formal, property a_sync_targets)
+     - fixed, tests pass
    * - C2
      - Node 1 sends X to nodes 0 and 2. Node 0 answers X before finishing it
        and then sends a Sync of its own. The group holds node 0's Sync only,
        so the broadcast leaves node 0 out, and the Comp reaches node 0 while
        X is unfinished there.
      - medium
-     - A requester that is also a target finishes every operation that it
-       has answered before it sends a Sync (datasheet section 9.1). The
-       alternative, a Sync broadcast that never leaves its requester out,
-       costs one pair per Sync and departs from the node's plan.
-     - dvm_review_self_sync drives the sequence that the rule now forbids
-       and fails, as listed in the known issues
-     - rule added, test kept failing
+     - The Comp of a Sync promises that the operations it covers are
+       finished at every target other than the Sync's own requester
+       (datasheet section 9.1), as the reference overview defines a Sync.
+       Operations of other requesters are covered at node 0 by their own
+       requesters' Syncs, whose broadcasts reach node 0. The own-Sync rule is
+       withdrawn, and a Sync broadcast still leaves out the requester of a
+       group of its own Syncs.
+     - dvm_review_self_sync checks that promise
+     - datasheet corrected, test passes
