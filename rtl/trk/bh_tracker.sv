@@ -271,6 +271,7 @@ module bh_tracker
   logic                 d_wait_pin;
   logic                 d_wait_set;
   logic                 d_bi_start;
+  logic                 d_bi_select;
   logic                 d_bi_wait;
   flags_t               d_flags;
   plan_t                d_plan;
@@ -320,6 +321,7 @@ module bh_tracker
       .wait_pin     (d_wait_pin),
       .wait_set     (d_wait_set),
       .bi_start     (d_bi_start),
+      .bi_select    (d_bi_select),
       .bi_wait      (d_bi_wait),
       .flags        (d_flags),
       .plan         (d_plan),
@@ -371,7 +373,8 @@ module bh_tracker
   // The decision is registered and offered to the channels in the next cycle
   // ahead of the arbiters. A request that starts a back-invalidation is
   // blocked, so the bypass carries the new back-invalidation's data line and
-  // snoop in its place.
+  // snoop in its place. The payload is steered before the exclusive check,
+  // which comes late, and a decision that then starts none is not bypassed.
   logic                        byp_valid;
   logic      [      IDX_W-1:0] byp_idx;
   logic      [LINE_ADDR_W-1:0] byp_line;
@@ -381,14 +384,14 @@ module bh_tracker
   logic      [    NUM_RNF-1:0] byp_presence;
   logic      [      RNF_W-1:0] byp_owner;
 
-  assign byp_valid    = s4_valid && (d_phase == PH_ACTIVE);
-  assign byp_idx      = d_bi_start ? bi_free_idx : s4_idx;
-  assign byp_line     = d_bi_start ? s4_victim_line : s4_line;
-  assign byp_info     = d_bi_start ? '{qos: s4_info.qos, default: '0} : s4_info;
-  assign byp_flags    = d_bi_start ? bi_start_flags : d_flags;
-  assign byp_plan     = d_bi_start ? bi_plan : d_plan;
-  assign byp_presence = d_bi_start ? s4_victim_presence : d_e_presence;
-  assign byp_owner    = d_bi_start ? s4_victim_owner : d_e_owner;
+  assign byp_valid    = s4_valid && (d_phase == PH_ACTIVE) && (d_bi_start || !d_bi_select);
+  assign byp_idx      = d_bi_select ? bi_free_idx : s4_idx;
+  assign byp_line     = d_bi_select ? s4_victim_line : s4_line;
+  assign byp_info     = d_bi_select ? '{qos: s4_info.qos, default: '0} : s4_info;
+  assign byp_flags    = d_bi_select ? bi_start_flags : d_flags;
+  assign byp_plan     = d_bi_select ? bi_plan : d_plan;
+  assign byp_presence = d_bi_select ? s4_victim_presence : d_e_presence;
+  assign byp_owner    = d_bi_select ? s4_victim_owner : d_e_owner;
 
   flags_t s4_flags;
   flags_t bi_flags;

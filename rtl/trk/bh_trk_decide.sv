@@ -41,6 +41,7 @@ module bh_trk_decide
     output logic                 wait_pin,
     output logic                 wait_set,
     output logic                 bi_start,
+    output logic                 bi_select,
     output logic                 bi_wait,
     output flags_t               flags,
     output plan_t                plan,
@@ -67,6 +68,7 @@ module bh_trk_decide
   logic                     own_owner;
   logic                     other_owner;
   logic                     proceed;
+  logic                     excl_fail;
   logic                     atomic_store;
   logic       [NUM_RNF-1:0] atomic_snooped;
 
@@ -86,6 +88,7 @@ module bh_trk_decide
 
   assign atomic_store     = ((info.opcode & REQ_ATOMIC_CLASS_MASK) == REQ_ATOMIC_STORE);
   assign atomic_snooped   = info.snp_me ? view_presence : others;
+  assign excl_fail        = (cls == CLS_CLEAN_UNIQUE) && info.excl && !excl_pass;
 
   // ===========================================================================
   // Resources: way, pin and back-invalidation
@@ -141,6 +144,21 @@ module bh_trk_decide
       end
     end else begin
       proceed = 1'b1;
+    end
+
+    // A failing exclusive CleanUnique leaves the filter as it is, so on a miss
+    // it takes no way and goes ahead like a request that never allocates. The
+    // monitor check arrives late, so it overrides the miss outcome last, and
+    // bi_select, which steers the wide stage 4 bypass, is taken before it.
+    bi_select = bi_start;
+    if (excl_fail && !hit) begin
+      phase    = PH_ACTIVE;
+      pin      = 1'b0;
+      unpin    = 1'b0;
+      wait_set = 1'b0;
+      bi_start = 1'b0;
+      bi_wait  = 1'b0;
+      proceed  = 1'b1;
     end
   end
 
@@ -254,7 +272,7 @@ module bh_trk_decide
         // ---------------------------------------------------------------------
         CLS_CLEAN_UNIQUE: begin
           flags.comp = 1'b1;
-          if (info.excl && !excl_pass) begin
+          if (excl_fail) begin
             excl_set        = 1'b1;
             plan.grant_resp = RESP_SC;
           end else begin
