@@ -1506,6 +1506,129 @@
     mem_latency = 10;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Failing exclusive CleanUnique that misses: no way, wait, snoop or write
+  // ---------------------------------------------------------------------------
+  task automatic preload_set(input int set, input int ways, input bit dirty);
+    for (int w = 0; w < ways; w++) begin
+      line_t l;
+      int    rnf;
+      l   = line_in_set(set, w);
+      rnf = (set + w) % NUM_RNF;
+      cache[rnf][l] = dirty ? CS_UD : CS_SC;
+      sf_preload(l, NUM_RNF'(1) << rnf, dirty, rnf, dirty);
+    end
+  endtask
+
+  task automatic expect_set_kept(input int set, input int ways, input bit dirty);
+    for (int w = 0; w < ways; w++) begin
+      line_t l;
+      int    rnf;
+      l   = line_in_set(set, w);
+      rnf = (set + w) % NUM_RNF;
+      expect_filter(l, 1, NUM_RNF'(1) << rnf, dirty, rnf, dirty);
+      if (count_snp(l, SNP_CLEAN_INVALID) != 0) begin
+        fail($sformatf("line %h of set %0d back-invalidated", l, set));
+      end
+    end
+  endtask
+
+  task automatic test_excl_miss();
+    localparam int FULL_SET   = 11;
+    localparam int SPARE_SET  = 12;
+    localparam int PINNED_SET = 13;
+    localparam int BUSY_BASE  = 20;
+    int    k;
+    int    k_rs;
+    int    keys   [SF_WAYS];
+    int    bi_keys[$];
+    int    snoops;
+    line_t fresh;
+
+    // Full set, victims valid, back-invalidation entries free
+    reset_dut();
+    bi_push_cycle.delete();
+    preload_set(FULL_SET, SF_WAYS, 0);
+    fresh = line_in_set(FULL_SET, 60);
+    send(2, REQ_CLEAN_UNIQUE, fresh, k, 1);
+    wait_quiet();
+    expect_comp(k, RESP_SC, RESP_ERR_OK);
+    expect_state(2, fresh, CS_I);
+    expect_filter(fresh, 0);
+    expect_set_kept(FULL_SET, SF_WAYS, 0);
+    if (snp_jobs.size() != 0) begin
+      fail("failing exclusive CleanUnique led to a snoop");
+    end
+
+    // One invalid way left: the CleanUnique must not pin it
+    preload_set(SPARE_SET, SF_WAYS - 1, 0);
+    send(2, REQ_CLEAN_UNIQUE, line_in_set(SPARE_SET, 60), k, 1, 1);
+    repeat (40) @(posedge clk);
+    send(3, REQ_READ_SHARED, line_in_set(SPARE_SET, 61), k_rs);
+    repeat (100) @(posedge clk);
+    txns[k].hold_ack = 0;
+    wait_quiet();
+    expect_comp(k, RESP_SC, RESP_ERR_OK);
+    expect_data(k_rs, RESP_UC);
+    expect_filter(line_in_set(SPARE_SET, 60), 0);
+    expect_filter(line_in_set(SPARE_SET, 61), 1, NUM_RNF'(1) << 3, 1, 3, 0);
+    expect_set_kept(SPARE_SET, SF_WAYS - 1, 0);
+
+    // Every way pinned: the CleanUnique does not wait on the set. Only a
+    // size with more trackers than ways can pin a whole set.
+    if (TRACKERS > SF_WAYS) begin
+      for (int w = 0; w < SF_WAYS; w++) begin
+        send(w % NUM_RNF, REQ_READ_SHARED, line_in_set(PINNED_SET, w), keys[w], 0, 1);
+      end
+      repeat (60) @(posedge clk);
+      send(2, REQ_CLEAN_UNIQUE, line_in_set(PINNED_SET, 60), k, 1);
+      repeat (60) @(posedge clk);
+      if (!txns[k].got_comp) begin
+        fail("failing exclusive CleanUnique waited on a pinned set");
+      end
+      for (int w = 0; w < SF_WAYS; w++) begin
+        txns[keys[w]].hold_ack = 0;
+      end
+      wait_quiet();
+      expect_comp(k, RESP_SC, RESP_ERR_OK);
+      expect_filter(line_in_set(PINNED_SET, 60), 0);
+    end
+
+    // Every back-invalidation entry busy: no wait for one
+    mem_latency = 300;
+    snoops = snp_jobs.size();
+    for (int s = 0; s <= BI_ENTRIES; s++) begin
+      preload_set(BUSY_BASE + s, SF_WAYS, 1);
+    end
+    for (int s = 0; s < BI_ENTRIES; s++) begin
+      send(3, REQ_READ_SHARED, line_in_set(BUSY_BASE + s, 60), k_rs);
+      bi_keys.push_back(k_rs);
+    end
+    repeat (40) @(posedge clk);
+    send(2, REQ_CLEAN_UNIQUE, line_in_set(BUSY_BASE + BI_ENTRIES, 60), k, 1);
+    repeat (60) @(posedge clk);
+    if (!txns[k].got_comp) begin
+      fail("failing exclusive CleanUnique waited for a back-invalidation entry");
+    end
+    if (bi_push_cycle.exists(txns[k].idx)) begin
+      fail("failing exclusive CleanUnique joined the back-invalidation queue");
+    end
+    wait_quiet(20000);
+    mem_latency = 10;
+    expect_comp(k, RESP_SC, RESP_ERR_OK);
+    foreach (bi_keys[i]) begin
+      expect_data(bi_keys[i], RESP_UC);
+    end
+    if (snp_jobs.size() - snoops != BI_ENTRIES) begin
+      fail($sformatf("%0d snoops for %0d back-invalidations", snp_jobs.size() - snoops,
+                     BI_ENTRIES));
+    end
+    expect_set_kept(BUSY_BASE + BI_ENTRIES, SF_WAYS, 1);
+    if (errs_logged != 0) begin
+      fail("error logged");
+    end
+  endtask
+
   // ===========================================================================
   // Test selection
   // ===========================================================================
@@ -1549,6 +1672,7 @@
       "ack_pair":     test_ack_pair();
       "ack_summary":  test_ack_summary();
       "bi_queue":     test_bi_queue();
+      "excl_miss":    test_excl_miss();
       default: begin
         test_rs_miss();
         test_ru_sharers();
@@ -1569,6 +1693,7 @@
         test_ack_pair();
         test_ack_summary();
         test_bi_queue();
+        test_excl_miss();
       end
     endcase
     if (errors == 0) begin
