@@ -783,8 +783,9 @@ names R as owner, is stale for R on a read and is treated as if R were absent.
 A read that grants SC clears an owner hint that names R.
 
 Requests that add R to the filter (ReadShared, ReadClean, ReadUnique,
-CleanUnique, MakeUnique) allocate a way on a miss. Other requests do not
-allocate. An entry whose presence vector becomes empty is invalidated when its
+CleanUnique, MakeUnique) allocate a way on a miss. A failing exclusive
+CleanUnique (section 5.8) adds nothing and does not allocate. Other requests
+do not allocate. An entry whose presence vector becomes empty is invalidated when its
 transaction ends.
 The presence bit of R is written at lookup, before any data can reach R.
 Presence bits are cleared only after a snoop response, an Evict or a CopyBack
