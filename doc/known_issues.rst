@@ -12,63 +12,75 @@ test unless an item names another run. An item leaves the list when the test
 or run that shows it passes. Failing tests stay in the suite and are named in
 dv/tests/known_failures.txt, so that make test reports them without failing.
 
-Two tests of the suite fail and are listed in section 2. Every target of
-the slice's section 14 and every figure of the node's section 13 is met, and
-full-size synthesis meets the clock for both blocks (section 3). No data
-corruption or hang is known while the partners keep the obligations of the
-datasheets. The other items below are runs that were not made in full, and
-weaknesses that no test shows as a failure.
+No test of the suite fails, and dv/tests/known_failures.txt names none.
+Every target of the slice's section 14 and every figure of the node's section
+13 is met. Full-size synthesis meets the clock for both blocks by the path
+report and the layout estimate, but the placed-wire timing run of the slice
+misses it (section 3). No data corruption or hang is known while the partners
+keep the obligations of the datasheets. The other items below are runs that
+were not made in full, and weaknesses that no test shows as a failure.
 
 2 Failing tests
 ===============
 
-The tests below fail and are named in dv/tests/known_failures.txt.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 40 32
-
-   * - Test
-     - Failure
-     - Reason
-   * - dvm_review_enable_edge
-     - Software clears the ENABLE bit of a node after a TLBI has captured
-       it, the node answers the TLBI before finishing it, and the Sync
-       broadcast leaves the node out, so the Sync completes while the node
-       still holds the translation.
-     - The test drives a sequence that datasheet section 6.2 now forbids
-       (review item C1). It is kept to show what breaking the rule does. A
-       design that also sends a Sync to every node that a covered broadcast
-       captured would not need the rule.
-   * - dvm_review_self_sync
-     - A node answers another requester's TLBI before finishing it and then
-       sends a Sync of its own. The group holds that Sync only, so the
-       broadcast leaves the node out and the Sync completes while the TLBI is
-       unfinished there.
-     - The test drives a sequence that datasheet section 9.1 now forbids
-       (review item C2). A Sync broadcast that never leaves its requester
-       out would remove the rule at the cost of one pair per Sync.
+No test fails. A test that fails is named here and in
+dv/tests/known_failures.txt, so that make test reports it without failing.
 
 3 Targets and departures
 ========================
 
-Full-size synthesis of the slice at 320 MHz, slow corner, has no failing
-endpoint on the RTL of release 1.1: +104 ps worst slack by the path report and
-+46 ps by the layout estimate, 509,525 cells (make synth, two runs, figures in
-syn/README.rst). The estimate was +116 ps on release 1.0.1, whose RTL differs
-only in the value of the VERSION register, so the estimate moves by about
-70 ps between netlists that are nearly the same. Its worst path now runs from
-the tracker's replay valid to the filter's stage 3 forwarding entries. The
-logic missed by up to -119 ps earlier in release 1.0.1, before the tracker's
-atomic pair test and retire mask were registered. An earlier timing run of
-the release 1.0.1 netlist put the path from the requester RXDAT head to the
-data buffer's poison bits at -128 ps, and its method was not recorded. A
-static timing run of the release 1.1 netlist without wire parasitics gives
-+830 ps on that path, and the path report +104 ps, so the -128 ps was not
-reproduced.
+The full size of the slice has three setup figures (syn/README.rst, sections
+4.1 and 5). On the RTL of release 1.1.1, make synth gives +163 ps worst slack
+by the path report and +28 ps by the layout estimate, with no failing
+endpoint, 521,176 cells. make sta, the placed-wire timing run of that
+netlist, gives -431.8 ps worst slack, -178,105 ps total negative slack and
+1,482 failing endpoints, so the 320 MHz target is missed by that run. The
+failing groups are listed below, with the worst slack of each.
 
-The DVM node meets the clock at full size with +348 ps by the path report
-and +301 ps by the layout estimate (make synth FLOW_TOP=bh_dvm, two runs).
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 12 40
+
+   * - Start to end
+     - Slack (ps)
+     - Endpoints
+     - Cause
+   * - rst_n to the address, enable and data pins of the filter RAMs
+     - -431.8
+     - 1,213
+     - The reset input carries the 625 ps port budget and gates the
+       filter's lookup and update ready, so it crosses the die to every
+       filter RAM. Taking rst_n off that ready breaks the rule that no unit
+       takes a transfer in reset, which the filter's unit tests check.
+   * - u_tracker.u_issue.u_snp_arb to u_link_req.u_txsnp.flit_q
+     - -217.9
+     - 7
+     - The tracker's snoop pick reaches the TXSNP flit register through the
+       snoop engine's empty-queue bypass, across the die. A further register
+       would add a cycle to the forwarded snoop, which meets the 6-cycle
+       latency target exactly.
+   * - rst_n to u_tracker.u_pipe.replay_slot, u_admit.rspq_q and the RXREQ
+       buffer of u_link_req
+     - -82.5
+     - 247
+     - The same reset fan-out through the ready and accept terms.
+   * - u_tracker.u_issue.u_snp_arb to u_snp.job_q
+     - -34.3
+     - 15
+     - The same snoop pick into the snoop engine's job queue.
+
+The path named in release 1.1, from u_link_req.u_rxdat.head_valid to the
+data buffer's poison bits, failed by -461.6 ps in make sta on the release 1.1
+netlist and now has +507.1 ps, because every line computes its own poison
+from its own registers and the RXDAT and memory flits are looked up in
+parallel. The run places the ports and the RAM macros without a floorplan of
+its own, and its figures for paths into the macros move by up to about a
+nanosecond between netlists that differ little. A full-size layout has not
+been made (section 4).
+
+The DVM node meets the clock at full size with +368 ps by the path report
+and +181 ps by the layout estimate (make synth FLOW_TOP=bh_dvm). make sta
+times the slice only.
 
 The pipeline departs from the plan of the architecture in one place, given
 below, while the latency target is met.
@@ -276,7 +288,6 @@ reasoning. None fails a test.
      - The node reads no other byte (datasheet section 3.2).
    * - repeated logic in the DVM node
      - The node's register block repeats the slice's error-log and
-       interrupt logic (about 100 lines), and its checker repeats the link
-       checker's credit assertions. One shared error-log module would serve
-       both blocks.
+       interrupt logic (about 100 lines). One shared error-log module would
+       serve both blocks.
      - Left as is, so that the slice's sign-off runs stand on the final RTL.

@@ -126,8 +126,8 @@ cycle of the input flit's FLITV.
 | DVMOp to DBIDResp (also RetryAck, bad-request Comp)      | cycle 3        | cycle 3                           | `make test` (dvm_perf_latency) |
 | Payload to the first P1                                  | cycle 4        | cycle 4                           | `make test` (dvm_perf_latency) |
 | Last SnpResp to Comp, operations and Syncs               | cycle 3        | cycle 3                           | `make test` (dvm_perf_latency) |
-| TXSNP busy while a broadcast is ready                    | 95% of cycles  | 16,800 of 16,803 cycles           | `make test` (dvm_perf_txsnp_busy) |
-| Syncs sent together from as many requesters as entries   | 2 Sync broadcasts | 2 (32 at full size, 8 reduced) | `make test` (dvm_perf_sync_merge, dvm_perf_sync_merge_red) |
+| TXSNP busy while a queued operation's snoops are due     | 95% of cycles  | 16,800 of 16,803 cycles           | `make test` (dvm_perf_txsnp_busy) |
+| Syncs sent together from as many requesters as entries, every payload in before the first Sync broadcast completes | 2 Sync broadcasts | 2 (32 at full size, 8 reduced) | `make test` (dvm_perf_sync_merge, dvm_perf_sync_merge_red) |
 | Retried DVMOp granted at the datasheet's saturation load | 1,024 cycles   | 364 cycles worst, 419 with every other node at QoS 15 | `make test` (dvm_perf_retry_bound, dvm_perf_retry_storm) |
 | Full-size synthesis at 320 MHz, slow corner              | no negative slack | +348 ps worst, no failing endpoint, +301 ps by the layout estimate, 90,797 cells, in two runs | `make synth FLOW_TOP=bh_dvm` |
 | Reduced-size place and route (8 entries), WC and BC      | routed, no DRC, no negative slack | 55,674 cells; routed, 0 DRC; setup +1,197 and +1,855 ps, hold +47.1 and +9.6 ps; delays on all 1,236 port bits | `make pnr FLOW_TOP=bh_dvm` |
