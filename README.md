@@ -129,8 +129,8 @@ cycle of the input flit's FLITV.
 | TXSNP busy while a queued operation's snoops are due     | 95% of cycles  | 16,800 of 16,803 cycles           | `make test` (dvm_perf_txsnp_busy) |
 | Syncs sent together from as many requesters as entries, every payload in before the first Sync broadcast completes | 2 Sync broadcasts | 2 (32 at full size, 8 reduced) | `make test` (dvm_perf_sync_merge, dvm_perf_sync_merge_red) |
 | Retried DVMOp granted at the datasheet's saturation load | 1,024 cycles   | 364 cycles worst, 419 with every other node at QoS 15 | `make test` (dvm_perf_retry_bound, dvm_perf_retry_storm) |
-| Full-size synthesis at 320 MHz, slow corner              | no negative slack | +348 ps worst, no failing endpoint, +301 ps by the layout estimate, 90,797 cells, in two runs | `make synth FLOW_TOP=bh_dvm` |
-| Reduced-size place and route (8 entries), WC and BC      | routed, no DRC, no negative slack | 55,674 cells; routed, 0 DRC; setup +1,197 and +1,855 ps, hold +47.1 and +9.6 ps; delays on all 1,236 port bits | `make pnr FLOW_TOP=bh_dvm` |
+| Full-size synthesis at 320 MHz, slow corner              | no negative slack | +368 ps worst, no failing endpoint, +181 ps by the layout estimate, 91,938 cells | `make synth FLOW_TOP=bh_dvm` |
+| Reduced-size place and route (8 entries), WC and BC      | routed, no DRC, no negative slack | 57,140 cells; routed, 0 DRC; setup +1,133 and +1,836 ps, hold +47.3 and +11.1 ps; delays on all 1,236 port bits | `make pnr FLOW_TOP=bh_dvm` |
 | Routed reduced-size netlist against the RTL              | equal           | equal                             | `make equiv FLOW_TOP=bh_dvm` |
 | Gate-level runs of the reduced-size netlist              | known outputs after reset from X, random test passes | 141 control outputs known in 297 samples, seed 11 passed (492 operations) | `make gls FLOW_TOP=bh_dvm` |
 | Line and branch coverage of rtl/dvm                      | 90%            | 100% lines (609), 100% branches (269), no waiver; 175 of 175 cover bins hit | `make coverage` |
@@ -139,8 +139,9 @@ cycle of the input flit's FLITV.
 
 The node is past 40,000 cells at both sizes (the P-credit ledger keeps a record for each of the
 128 NodeIDs), so `make pnr` lays out the reduced size, as the slice does. The full size was also
-placed and routed by hand with the same settings: 106,510 cells, setup +1,040 and +1,793 ps, hold
-+48.8 and +11.1 ps, routed with no DRC violation, and equal to the RTL (`syn/README.rst` section 6).
+placed and routed by hand with the same settings: setup +1,094 and +1,812 ps, hold +42.4 and
++7.7 ps, routed with no DRC violation (`syn/README.rst` section 6). That layout was not checked
+for equivalence in this release.
 
 The plan's figure of 64 Syncs from 64 requesters in two broadcasts cannot hold with 32 entries,
 because at most 32 operations are allocated at once; 64 took four. The datasheet states the
@@ -184,11 +185,12 @@ The targets below run outside CI.
 | `make pnr`    | reduced-size synthesis, place and route, and the check of both corners        |
 | `make equiv`  | equivalence of the routed reduced-size netlist with the RTL                   |
 | `make gls`    | gate-level runs of the reduced-size netlist: reset from X and one random test |
-
-Each flow target takes the slice by default and the DVM node with `FLOW_TOP=bh_dvm`, for example
-`make pnr FLOW_TOP=bh_dvm`.
+| `make sta`    | timing of the full-size slice netlist with wires from a placement (`syn/README.rst`) |
 | `make soak`   | top-level random tests over many seeds, both sizes, two simulators            |
 | `make model`  | Murphi protocol and pipeline models of the slice, and the DVM node's Sync model |
+
+Each flow target other than `make sta` takes the slice by default and the DVM node with
+`FLOW_TOP=bh_dvm`, for example `make pnr FLOW_TOP=bh_dvm`.
 
 The simulator, synthesis and the other flow tools are named only in `tools/`, whose README lists
 their versions and the step each runs.
@@ -205,10 +207,11 @@ Missed targets and failing tests are listed in `doc/known_issues.rst`.
 | New request accepted, address-disjoint reads, memory latency 40, filter empty | 95% of cycles | 100% (four requesters) | `make test` (top_accept_rate_empty) |
 | The same with every filter way valid                         | 95% of cycles   | 100%, 1.0 evicting reads completed per cycle | `make test` (top_accept_rate_full_filter) |
 | Retried request granted a P-credit at the saturation load    | 1,024 cycles    | 266 cycles worst, 262 for QoS 0 under a storm | `make test` (top_retry_bound, top_retry_storm) |
-| Full-size synthesis at 320 MHz, slow corner                  | no negative slack | +104 ps worst, no failing endpoint, +46 ps by the layout estimate, 509,525 cells, in two runs | `make synth` |
-| Reduced-size place and route at 320 MHz, WC and BC corners   | routed, no DRC, no negative slack | routed, 0 DRC; setup +752 and +1,661 ps, hold +37.5 and +7.75 ps | `make pnr` |
+| Full-size synthesis at 320 MHz, slow corner                  | no negative slack | +163 ps worst, no failing endpoint, +28 ps by the layout estimate, 521,176 cells, in two runs | `make synth` |
+| The same netlist with wires from a placement                 | no negative slack | missed: -431.8 ps worst, 1,482 failing endpoints, from rst_n into the filter RAMs and from the tracker's snoop pick to TXSNP (`doc/known_issues.rst`) | `make sta` |
+| Reduced-size place and route at 320 MHz, WC and BC corners   | routed, no DRC, no negative slack | routed, 0 DRC; setup +900 and +1,719 ps, hold +40.7 and +10.9 ps | `make pnr` |
 | Routed reduced-size netlist against the RTL                   | equal           | equal                            | `make equiv` |
-| Gate-level runs of the reduced-size netlist                  | known outputs after reset from X, random test passes | 25 control outputs known in 284 samples, seed 11 passed (2,715 requests) | `make gls` |
+| Gate-level runs of the reduced-size netlist                  | known outputs after reset from X, random test passes | 25 control outputs known in 284 samples, seed 11 passed (2,705 requests) | `make gls` |
 | Line and branch coverage of the RTL                          | 90%             | 98.8% lines, 97.1% branches; 297 of 361 cover bins hit, 64 waived as impossible by the specification | `make coverage` |
 
 The acceptance figures assume the partner rates of section 14.1 of the specification: the SN-F
@@ -220,30 +223,35 @@ it in cycle 5 (`doc/known_issues.rst`). The protocol and pipeline models run wit
 
 ## Release notes
 
-Release 1.1 (VERSION reads 0x00010100 in both blocks: major 1, minor 1, patch 0) signs off the DVM
-node as the slice was signed off, and carries the slice of release 1.0.1 with no change to its
-logic.
+Release 1.1.1 (VERSION reads 0x00010101 in both blocks) repairs faults found in release 1.1 and
+adds no feature.
 
-- DVM node: line, branch and cover-point coverage by stimulus (100% of the lines and branches of
-  rtl/dvm, 175 of 175 cover bins, no waiver), five proofs with simulator twins (unique DBIDs,
-  answers conserved per context, completion within 28 cycles, no Sync broadcast before its
-  snapshot clears, no SYSCOACK fall while an answer is owed), twelve mutant rows all killed,
-  full-size synthesis at 320 MHz, reduced-size layout at both corners, equivalence and gate-level
-  runs, and its first soak (332 runs, no failure).
-- DVM tests: grant order by QoS and aging, ENABLE writes at a Sync barrier, strap changes, Sync
-  group QoS, deferred errors, error capture order, short SYSCOREQ pulses, the register map, the
-  cover-point and line scenarios, and the cases of a review of the RTL against the datasheet.
-- DVM datasheet: two obligations from that review, on clearing ENABLE bits (section 6.2) and on a
-  requester that is also a target sending its own Sync (section 9.1). The two review tests that
-  drive the forbidden sequences fail and are listed in `doc/known_issues.rst`. The outputs that
-  fall in reset are named, and the flit buses are stated to have no reset.
-- Slice: `syn/config.mk` gives hold repair a margin of 10 ps, because the first layout of this
-  release missed the fast corner by 0.45 ps. A WriteUniquePtl whose requester and snooped bytes
-  cover the line is written with WriteNoSnpFull, where the soak found WriteNoSnpPtl with every byte
-  enabled.
-- Flow: every flow target takes `FLOW_TOP=bh_dvm`, `make coverage` reports both blocks, mutant
-  rows run side by side and stop at their first failing test, and the slice's link checker binds
-  sit in a file of their own, so builds of the node name no slice module.
+- DVM node: a Sync broadcast also reaches every connected node that has answered a non-sync
+  operation since it last answered a Sync broadcast, whatever its ENABLE bit (datasheet section
+  7.3), so a Sync no longer completes while a node whose ENABLE bit was cleared still holds an
+  operation that it answered unfinished. The ENABLE obligation of section 6.2 is withdrawn.
+  SYSCOACK falls only once the node has been out of the connected vector for two cycles.
+- DVM datasheet: the Comp of a Sync promises that the operations it covers are finished at every
+  target other than the Sync's own requester, and the own-Sync obligation is withdrawn. Grant
+  spacing at the port, the start of the grant round robins, the condition of the Sync grouping
+  figure and the cycles that count for TXSNP busy are stated.
+- Slice: a failing exclusive CleanUnique that misses takes no filter way and starts no
+  back-invalidation. A WriteUniquePtl whose bytes cover the line, its own or together with
+  snooped bytes, is written with WriteNoSnpFull, and the write-data event of the data buffer now
+  reaches the tracker one cycle later. Write data to the SN-F carries HomeNID zero. Every line of
+  the data buffer computes its own poison, which takes the requester's RXDAT head off the
+  buffer's poison path.
+- Specification: a link credit can be used from the cycle after its LCRDV, a partner raises
+  LINKACTIVEREQ again only from STOP, and grant spacing and the round robins are stated as in the
+  datasheet.
+- Checkers: the link checker takes a credit given with a TX flit after that flit, and no checker
+  compares values across a reset edge. New tests cover both, at the unit and at both top levels.
+- Flow: `make sta` times the full-size slice netlist with wires from a placement.
+
+Release 1.1 (VERSION 0x00010100) signed off the DVM node as the slice was signed off, and carried
+the slice of release 1.0.1 with no change to its logic: coverage, proofs and mutants of the node,
+its full-size synthesis, layout, equivalence and gate-level runs, its first soak, and flow targets
+that take `FLOW_TOP=bh_dvm`.
 
 For this release `.ci/run` was run on a clean clone with an empty HOME (commit 24d8bee, whose
 later commits change documents only) and passed in 1,615 seconds on an otherwise idle machine:
