@@ -133,7 +133,7 @@ cycle of the input flit's FLITV.
 | Reduced-size place and route (8 entries), WC and BC      | routed, no DRC, no negative slack | 57,140 cells; routed, 0 DRC; setup +1,133 and +1,836 ps, hold +47.3 and +11.1 ps; delays on all 1,236 port bits | `make pnr FLOW_TOP=bh_dvm` |
 | Routed reduced-size netlist against the RTL              | equal           | equal                             | `make equiv FLOW_TOP=bh_dvm` |
 | Gate-level runs of the reduced-size netlist              | known outputs after reset from X, random test passes | 141 control outputs known in 297 samples, seed 11 passed (492 operations) | `make gls FLOW_TOP=bh_dvm` |
-| Line and branch coverage of rtl/dvm                      | 90%            | 100% lines (609), 100% branches (269), no waiver; 175 of 175 cover bins hit | `make coverage` |
+| Line and branch coverage of rtl/dvm                      | 90%            | 100% lines (635), 100% branches (283), no waiver; 175 of 175 cover bins hit | `make coverage` |
 | Proofs at 2 entries                                      | unique DBIDs, answers conserved, completion bound, Sync barrier, SYSCOACK | four unbounded, completion within 28 cycles bounded at depth 40 | `make formal` |
 | Mutants over rtl/dvm                                     | 12 rows, each killed or proved equivalent | 12 killed | `make mutants` |
 
@@ -212,7 +212,7 @@ Missed targets and failing tests are listed in `doc/known_issues.rst`.
 | Reduced-size place and route at 320 MHz, WC and BC corners   | routed, no DRC, no negative slack | routed, 0 DRC; setup +900 and +1,719 ps, hold +40.7 and +10.9 ps | `make pnr` |
 | Routed reduced-size netlist against the RTL                   | equal           | equal                            | `make equiv` |
 | Gate-level runs of the reduced-size netlist                  | known outputs after reset from X, random test passes | 25 control outputs known in 284 samples, seed 11 passed (2,705 requests) | `make gls` |
-| Line and branch coverage of the RTL                          | 90%             | 98.8% lines, 97.1% branches; 297 of 361 cover bins hit, 64 waived as impossible by the specification | `make coverage` |
+| Line and branch coverage of the RTL                          | 90%             | 98.8% lines, 97.2% branches; 297 of 361 cover bins hit, 64 waived as impossible by the specification | `make coverage` |
 
 The acceptance figures assume the partner rates of section 14.1 of the specification: the SN-F
 takes a read and delivers two DAT flits per cycle, and each RN-F takes one DAT flit and sends one
@@ -253,13 +253,15 @@ the slice of release 1.0.1 with no change to its logic: coverage, proofs and mut
 its full-size synthesis, layout, equivalence and gate-level runs, its first soak, and flow targets
 that take `FLOW_TOP=bh_dvm`.
 
-For this release `.ci/run` was run on a clean clone with an empty HOME (commit 24d8bee, whose
-later commits change documents only) and passed in 1,615 seconds on an otherwise idle machine:
-lint, test (330 passed, 0 failed, 3 known failures), elab, coverage (the slice 98.8% lines and
-97.1% branches with 297 of 361 bins hit and 64 waived, the DVM node 100% and 100% with 175 of 175
-bins), formal (13 proofs) and mutants (41 of 44 rows killed, 3 waived as proved equivalent).
-`make synth`, `make pnr`, `make equiv` and `make gls` were run for both top levels on the RTL of
-this release, as `syn/README.rst` records. The slice's soak ran in part (`dv/soak/README.rst`).
+For release 1.1.1 `.ci/run` was run on a clean clone with an empty HOME (commit c21afa6, whose
+later commits change documents only) and passed in 1,735 seconds while the layout runs went on
+beside it: lint, test (349 passed, 0 failed, no known failure), elab, coverage (the slice 98.8%
+lines and 97.2% branches with 297 of 361 bins hit and 64 waived, the DVM node 100% of 635 lines
+and 283 branches with 175 of 175 bins), formal (all proofs and covers passed) and mutants (41 of
+44 rows killed, 3 waived as proved equivalent). `make synth`, `make pnr`, `make equiv` and
+`make gls` were run for both top levels on the RTL of this release, and `make sta` for the
+slice, as `syn/README.rst` records. The slice's soak was not run on this release
+(`dv/soak/README.rst`).
 
 Release 1.0.1 of the slice (VERSION 0x00010001) closed the sign-off gaps of release 1.0 and added
 the DVM node as a second top level. A merged ReadShared, ReadClean, ReadOnce or ReadUnique over
