@@ -122,9 +122,11 @@ The runs below were made only in part, or not at all.
      - State
      - Reason
    * - random soak (make soak)
-     - A third batch on release 1.1 ran seeds 1012 to 1017 of every row at
-       both sizes in the simulator and part of seed 1018, 510 runs, with one
-       failure (section 2). The DVM node's soak list ran 332 runs in both
+     - No batch ran on release 1.1.1. A third batch on release 1.1 ran seeds
+       1012 to 1017 of every row at both sizes in the simulator and part of
+       seed 1018, 510 runs, with one failure (the WriteUniquePtl opcode,
+       mended in release 1.1.1 and covered by top_wuptl_full_cover_s1014).
+       The DVM node's soak list ran 332 runs in both
        simulators with no failure (dv/dvm/README.rst, section 6).
        One batch ran seeds 1001 to 1009 of every row, size and simulator,
        and seed 1010 of four rows: 1,077 of the 5,900 runs, on a tree that
@@ -135,7 +137,8 @@ The runs below were made only in part, or not at all.
        rows at both sizes and part of seed 1012, 178 runs, all passed.
        dv/soak/README.rst gives seeds, lengths and results of both.
      - The full soak takes many hours on this machine. The rest of the 50
-       seeds per row, and Verilator on the final RTL, are still to be run.
+       seeds per row, every batch on the RTL of release 1.1.1, and Verilator
+       on it, are still to be run.
    * - unbounded proofs
      - The snoop engine (14 cycles), admission (9 cycles) and tracker
        (15 and 26 cycles) proofs are bounded. The DVM node's completion
@@ -286,6 +289,36 @@ reasoning. None fails a test.
    * - DVM payload buffer
      - The node's RXDAT buffer keeps bytes 0 to 7 of each payload flit only.
      - The node reads no other byte (datasheet section 3.2).
+   * - full lines written as partial
+     - A dataless request, a back-invalidation or an NDERR merge whose
+       SnpRespDataPtl bytes alone cover the line writes it with
+       WriteNoSnpPtl and every byte enabled. Specification section 5.4 asks
+       for WriteNoSnpPtl there, while the reference model predicts
+       WriteNoSnpFull. The RN-F model never reaches the case, because its
+       UDP lines always miss a byte.
+     - The specification and the reference disagree on a case that no test
+       reaches.
+   * - failing exclusive CleanUnique
+     - Its lookup still counts as allocating in the filter's stage 3, so the
+       chosen way is busy and its pseudo-LRU update counted as made for two
+       cycles, though nothing is written. A CleanUnique that passes its first
+       decision, waits on a full set and fails when decided again keeps the
+       pin it was handed until it retires.
+     - The pin is kept so that the next waiter on the set is woken.
+   * - line full report in the proofs
+     - The tracker proofs tie the data buffer's line full report to 0, so
+       they do not cover the WriteUniquePtl opcode choice.
+     - The report is checked by mem_line_full and the top-level tests.
+   * - DVM one-cycle reset test
+     - dvm_d4_reset_one_cycle does not raise LINKACTIVEREQ in the first cycle
+       after its reset, because the node's link comes up later in that test.
+     - The case is covered by link_reset_one_cycle and top_reset_one_cycle.
+   * - DVM owed-Sync checks
+     - The scoreboard judges whether a node owes a Sync answer with two
+       cycles of slack between an answer at the port and the node taking
+       it. Near a capture window the verdict is left open, so random runs
+       check less there, and the directed ENABLE tests check it exactly.
+     - A capture cannot be seen at the ports.
    * - repeated logic in the DVM node
      - The node's register block repeats the slice's error-log and
        interrupt logic (about 100 lines). One shared error-log module would
