@@ -122,12 +122,14 @@ The runs below were made only in part, or not at all.
      - State
      - Reason
    * - random soak (make soak)
-     - No batch ran on release 1.1.1. A third batch on release 1.1 ran seeds
-       1012 to 1017 of every row at both sizes in the simulator and part of
-       seed 1018, 510 runs, with one failure (the WriteUniquePtl opcode,
-       mended in release 1.1.1 and covered by top_wuptl_full_cover_s1014).
-       The DVM node's soak list ran 332 runs in both
-       simulators with no failure (dv/dvm/README.rst, section 6).
+     - A fourth batch on release 1.1.1 ran seeds 1018 to 1037 of all 40
+       rows at both sizes in the simulator and most of seed 1038, 1,643
+       runs, all passed. The DVM node's soak list ran twice on release
+       1.1.1 (78 runs) and 332 runs on release 1.1, with no failure
+       (dv/dvm/README.rst, section 6). A third batch on release 1.1 ran
+       seeds 1012 to 1017 and part of seed 1018 in the simulator, 510 runs,
+       with one failure (the WriteUniquePtl opcode, mended in release 1.1.1
+       and covered by top_wuptl_full_cover_s1014).
        One batch ran seeds 1001 to 1009 of every row, size and simulator,
        and seed 1010 of four rows: 1,077 of the 5,900 runs, on a tree that
        held neither the write-data queue fix nor the NDERR merge fix. Its 8
@@ -135,10 +137,10 @@ The runs below were made only in part, or not at all.
        link is down), fixed and covered by mem_wdata_held. A second batch on
        the final RTL ran the simulator only: seeds 1010 and 1011 of all 39
        rows at both sizes and part of seed 1012, 178 runs, all passed.
-       dv/soak/README.rst gives seeds, lengths and results of both.
-     - The full soak takes many hours on this machine. The rest of the 50
-       seeds per row, every batch on the RTL of release 1.1.1, and Verilator
-       on it, are still to be run.
+       dv/soak/README.rst gives seeds, lengths and results of every batch.
+     - The full soak takes many hours on this machine. Seeds 1039 to 1050
+       in the simulator, and Verilator on the RTL of release 1.1.1, are
+       still to be run.
    * - unbounded proofs
      - The snoop engine (14 cycles), admission (9 cycles) and tracker
        (15 and 26 cycles) proofs are bounded. The DVM node's completion

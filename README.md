@@ -260,8 +260,9 @@ lines and 97.2% branches with 297 of 361 bins hit and 64 waived, the DVM node 10
 and 283 branches with 175 of 175 bins), formal (all proofs and covers passed) and mutants (41 of
 44 rows killed, 3 waived as proved equivalent). `make synth`, `make pnr`, `make equiv` and
 `make gls` were run for both top levels on the RTL of this release, and `make sta` for the
-slice, as `syn/README.rst` records. The slice's soak was not run on this release
-(`dv/soak/README.rst`).
+slice, as `syn/README.rst` records. The slice's soak ran 1,643 simulator runs on this
+release with no failure, and the node's soak list ran twice (`dv/soak/README.rst`,
+`dv/dvm/README.rst`).
 
 Release 1.0.1 of the slice (VERSION 0x00010001) closed the sign-off gaps of release 1.0 and added
 the DVM node as a second top level. A merged ReadShared, ReadClean, ReadOnce or ReadUnique over
