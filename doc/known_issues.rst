@@ -130,12 +130,12 @@ The runs below were made only in part, or not at all.
        seeds 1012 to 1017 and part of seed 1018 in the simulator, 510 runs,
        with one failure (the WriteUniquePtl opcode, mended in release 1.1.1
        and covered by top_wuptl_full_cover_s1014).
-       One batch ran seeds 1001 to 1009 of every row, size and simulator,
+       A first batch ran seeds 1001 to 1009 of every row, size and simulator,
        and seed 1010 of four rows: 1,077 of the 5,900 runs, on a tree that
        held neither the write-data queue fix nor the NDERR merge fix. Its 8
        failures were one slice fault (memory RXRSP held while the memory TX
        link is down), fixed and covered by mem_wdata_held. A second batch on
-       the final RTL ran the simulator only: seeds 1010 and 1011 of all 39
+       the final RTL of release 1.0.1 ran the simulator only: seeds 1010 and 1011 of all 39
        rows at both sizes and part of seed 1012, 178 runs, all passed.
        dv/soak/README.rst gives seeds, lengths and results of every batch.
      - The full soak takes many hours on this machine. Seeds 1039 to 1050
