@@ -17,8 +17,8 @@ interface bh_dvm_dom_if;
 
   // Nodes that a captured broadcast still owes a part to or waits on for an
   // answer. A capture in cycle t shows here from cycle t+1. The domain drops
-  // a SYSCOACK only after the node has been out of members for two cycles
-  // and its bit here is clear.
+  // a SYSCOACK only after the node has been out of the connected vector for
+  // two cycles and its bit here is clear.
   logic [DVM_NODES-1:0] owed;
 
   modport domain(output members, output connected, input owed);
