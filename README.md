@@ -106,9 +106,10 @@ units, P-credit ledger and register conventions, and is placed once per chip. It
 
 - DVM_ENTRIES operation entries (32, reduced 8), indexed by DBID, each typed Sync or not from
   part 1 of its message when it is allocated.
-- One SYSCOREQ/SYSCOACK pair per NodeID, an RN strap and an enable mask. A broadcast captures the
-  members when it starts, and SYSCOACK falls only once no captured broadcast owes that node a
-  part or waits on its answer.
+- One SYSCOREQ/SYSCOACK pair per NodeID, an RN strap and an enable mask. A non-sync broadcast
+  captures the members when it starts, and a Sync broadcast also every connected node that owes
+  a Sync answer. SYSCOACK falls only once no captured broadcast owes that node a part or waits
+  on its answer.
 - One TXSNP flit per cycle with no bubble between broadcasts, and answers that never wait on a
   broadcast.
 - Sync groups: any number of Syncs that wait together cost one Sync broadcast, which leaves only
@@ -267,4 +268,5 @@ release with no failure, and the node's soak list ran twice (`dv/soak/README.rst
 Release 1.0.1 of the slice (VERSION 0x00010001) closed the sign-off gaps of release 1.0 and added
 the DVM node as a second top level. A merged ReadShared, ReadClean, ReadOnce or ReadUnique over
 UDP data whose memory read returns NDERR writes only the snooped bytes, the data buffer's
-write-data queue holds one job per data line, and full-size timing is met.
+write-data queue holds one job per data line, and full-size synthesis meets the clock by the
+path report and the layout estimate.
