@@ -784,8 +784,8 @@ A read that grants SC clears an owner hint that names R.
 
 Requests that add R to the filter (ReadShared, ReadClean, ReadUnique,
 CleanUnique, MakeUnique) allocate a way on a miss. A failing exclusive
-CleanUnique (section 5.8) adds nothing and does not allocate (its lookup
-still pins a way for the next two lookups of the set, section 7). Other requests
+CleanUnique (section 5.8) adds nothing and does not allocate, though its
+lookup can still hold a way of its set for two cycles (section 7). Other requests
 do not allocate. An entry whose presence vector becomes empty is invalidated when its
 transaction ends.
 The presence bit of R is written at lookup, before any data can reach R.
@@ -1263,7 +1263,8 @@ counting a retried request at the acceptance of its resend.
        cycle 4. Two misses cannot take the same way, and a request cannot
        join a way that is being taken as a victim. The lookup of an exclusive
        CleanUnique that misses counts as choosing a way, even when the
-       CleanUnique then fails and allocates nothing.
+       CleanUnique then fails and allocates nothing. No pin is registered for
+       that way, so only the lookups of the next two cycles see it.
    * - a hit on a way pinned by another entry
      - The request waits for that entry to complete and then looks up again.
        A hit on a way reserved for a waiting request (next row) waits in the

@@ -307,7 +307,7 @@ reasoning. None fails a test.
        decision, waits on a full set and fails when decided again keeps the
        pin it was handed until it retires.
      - The pin is kept so that the next waiter on the set is woken.
-       Specification sections 5.2 and 7 state the pin.
+       Specification sections 5.2 and 7 state the two-cycle hold.
    * - line full report in the proofs
      - The tracker proofs tie the data buffer's line full report to 0, so
        they do not cover the WriteUniquePtl opcode choice.
