@@ -470,9 +470,10 @@ in make model, outside CI, and does not model the ENABLE mask.
        node 0 out, and the Sync completes while node 0 still holds the
        translation.
      - high
-     - A Sync broadcast also captures every connected node that has answered
-       a non-sync operation since it last answered a Sync broadcast, whatever
-       its ENABLE bit (datasheet section 7.3). The ENABLE rule is withdrawn.
+     - A Sync broadcast also captures every connected node that owes a Sync
+       answer, whatever its ENABLE bit (datasheet section 7.3). A node owes
+       one from its answer to a non-sync operation until it answers a Sync
+       broadcast that captured it after that answer, or leaves the domain. The ENABLE rule is withdrawn.
        This also covers an operation whose entry was free before the Sync
        was sent.
      - dvm_review_enable_edge, dvm_review_enable_sync (and its reduced

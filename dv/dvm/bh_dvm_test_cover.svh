@@ -514,8 +514,8 @@ endtask
 // =============================================================================
 // Changes that meet operations in flight
 // =============================================================================
-// Targets finish every pair before answering it (+LAZY_PCT=0 in the list),
-// so an ENABLE bit may be cleared at any time.
+// Targets finish every pair before answering it (+LAZY_PCT=0 in the list).
+// An ENABLE bit may be cleared at any time (datasheet section 6.2).
 task automatic cover_meet();
   localparam int ROUNDS = 4;
   node_vec_t mask;

@@ -43,8 +43,8 @@ module bh_dvm_domain
   assign request_d = ((request_q ~^ ack_q) & syscoreq & rn_strap)
                    | ((request_q ^ ack_q) & request_q);
 
-  // The vector rises with the acknowledge, so every broadcast that starts
-  // once SYSCOACK is high captures the node. A request that fell before its
+  // The vector rises with the acknowledge, so a broadcast that starts once
+  // SYSCOACK is high can capture the node. A request that fell before its
   // acknowledge rose goes straight to the fall and never makes a member.
   assign connected_d = ack_d & request_d & syscoreq & rn_strap;
   assign member_d = connected_d & enable;

@@ -6,8 +6,9 @@ interface bh_dvm_dom_if;
   import bh_pkg::*;
   import bh_dvm_pkg::*;
 
-  // Nodes that a broadcast starting this cycle captures: SYSCOACK high and
-  // enabled, RN strap set. Registered in the domain unit.
+  // Connected nodes whose ENABLE bit is set. A non-sync broadcast starting
+  // this cycle captures these, less its requester. Registered in the domain
+  // unit.
   logic [DVM_NODES-1:0] members;
 
   // Nodes in ON with the strap set, whatever their ENABLE bit. Same timing as

@@ -75,7 +75,7 @@ the plan is in `doc/design_review.rst`, and open items are listed in `doc/known_
 
 The repository holds a second top level, bh_dvm, the mesh's DVM node (Miscellaneous Node). It
 takes DVMOp requests from every requester, broadcasts each operation as a pair of SnpDVMOp
-snoops (P1 and P2) to every member of the DVM domain, collects one SnpResp from each and
+snoops (P1 and P2) to the nodes of the DVM domain, collects one SnpResp from each and
 completes the requester with Comp. A Sync completes only after every operation accepted before
 it has been answered by every target. The node shares the slice's package, flit layouts, link
 units, P-credit ledger and register conventions, and is placed once per chip. Its datasheet is
@@ -106,10 +106,10 @@ units, P-credit ledger and register conventions, and is placed once per chip. It
 
 - DVM_ENTRIES operation entries (32, reduced 8), indexed by DBID, each typed Sync or not from
   part 1 of its message when it is allocated.
-- One SYSCOREQ/SYSCOACK pair per NodeID, an RN strap and an enable mask. A non-sync broadcast
-  captures the members when it starts, and a Sync broadcast also every connected node that owes
-  a Sync answer. SYSCOACK falls only once no captured broadcast owes that node a part or waits
-  on its answer.
+- One SYSCOREQ/SYSCOACK pair per NodeID, an RN strap and an enable mask. A broadcast captures
+  its targets when it starts. A non-sync broadcast captures the members, and a Sync broadcast
+  also every connected node that owes a Sync answer. SYSCOACK falls only once no captured
+  broadcast owes the node a part or waits on its answer.
 - One TXSNP flit per cycle with no bubble between broadcasts, and answers that never wait on a
   broadcast.
 - Sync groups: any number of Syncs that wait together cost one Sync broadcast, which leaves only
@@ -227,21 +227,22 @@ it in cycle 5 (`doc/known_issues.rst`). The protocol and pipeline models run wit
 Release 1.1.1 (VERSION reads 0x00010101 in both blocks) repairs faults found in release 1.1 and
 adds no feature.
 
-- DVM node: a Sync broadcast also reaches every connected node that has answered a non-sync
-  operation since it last answered a Sync broadcast, whatever its ENABLE bit (datasheet section
-  7.3), so a Sync no longer completes while a node whose ENABLE bit was cleared still holds an
+- DVM node: a Sync broadcast also reaches every connected node that owes a Sync answer, whatever
+  its ENABLE bit (datasheet section 7.3). A node owes one from its answer to a non-sync operation
+  until it answers a Sync broadcast that captured it after that answer, or leaves the domain. A
+  Sync therefore no longer completes while a node whose ENABLE bit was cleared still holds an
   operation that it answered unfinished. The ENABLE obligation of section 6.2 is withdrawn.
   SYSCOACK falls only once the node has been out of the connected vector for two cycles.
 - DVM datasheet: the Comp of a Sync promises that the operations it covers are finished at every
   target other than the Sync's own requester, and the own-Sync obligation is withdrawn. Grant
   spacing at the port, the start of the grant round robins, the condition of the Sync grouping
   figure and the cycles that count for TXSNP busy are stated.
-- Slice: a failing exclusive CleanUnique that misses takes no filter way and starts no
-  back-invalidation. A WriteUniquePtl whose bytes cover the line, its own or together with
-  snooped bytes, is written with WriteNoSnpFull, and the write-data event of the data buffer now
-  reaches the tracker one cycle later. Write data to the SN-F carries HomeNID zero. Every line of
-  the data buffer computes its own poison, which takes the requester's RXDAT head off the
-  buffer's poison path.
+- Slice: a failing exclusive CleanUnique that misses allocates no filter way, registers no pin
+  and starts no back-invalidation. A WriteUniquePtl whose bytes cover the line, its own or
+  together with snooped bytes, is written with WriteNoSnpFull, and the write-data event of the
+  data buffer now reaches the tracker one cycle later. Write data to the SN-F carries HomeNID
+  zero. Every line of the data buffer computes its own poison, which takes the requester's RXDAT
+  head off the buffer's poison path.
 - Specification: a link credit can be used from the cycle after its LCRDV, a partner raises
   LINKACTIVEREQ again only from STOP, and grant spacing and the round robins are stated as in the
   datasheet.
