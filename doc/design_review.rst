@@ -471,11 +471,9 @@ in make model, outside CI, and does not model the ENABLE mask.
        translation.
      - high
      - A Sync broadcast also captures every connected node that owes a Sync
-       answer, whatever its ENABLE bit (datasheet section 7.3). A node owes
-       one from its answer to a non-sync operation until it answers a Sync
-       broadcast that captured it after that answer, or leaves the domain. The ENABLE rule is withdrawn.
-       This also covers an operation whose entry was free before the Sync
-       was sent.
+       answer, whatever its ENABLE bit (datasheet section 7.3). The ENABLE
+       rule is withdrawn. This also covers an operation whose entry was free
+       before the Sync was sent.
      - dvm_review_enable_edge, dvm_review_enable_sync (and its reduced
        variant), dvm_review_enable_held, dvm_review_enable_churn, and the
        Sync proof (make formal, property a_sync_targets)

@@ -785,9 +785,9 @@ A read that grants SC clears an owner hint that names R.
 Requests that add R to the filter (ReadShared, ReadClean, ReadUnique,
 CleanUnique, MakeUnique) allocate a way on a miss. A failing exclusive
 CleanUnique (section 5.8) adds nothing and does not allocate, though its
-lookup can still hold a way of its set for two cycles (section 7). Other requests
-do not allocate. An entry whose presence vector becomes empty is invalidated when its
-transaction ends.
+lookup can still hold a way of its set for two cycles (section 7). Other
+requests do not allocate. An entry whose presence vector becomes empty is
+invalidated when its transaction ends.
 The presence bit of R is written at lookup, before any data can reach R.
 Presence bits are cleared only after a snoop response, an Evict or a CopyBack
 shows that the copy is gone.

@@ -228,10 +228,9 @@ Release 1.1.1 (VERSION reads 0x00010101 in both blocks) repairs faults found in 
 adds no feature.
 
 - DVM node: a Sync broadcast also reaches every connected node that owes a Sync answer, whatever
-  its ENABLE bit (datasheet section 7.3). A node owes one from its answer to a non-sync operation
-  until it answers a Sync broadcast that captured it after that answer, or leaves the domain. A
-  Sync therefore no longer completes while a node whose ENABLE bit was cleared still holds an
-  operation that it answered unfinished. The ENABLE obligation of section 6.2 is withdrawn.
+  its ENABLE bit (datasheet section 7.3). A Sync therefore no longer completes while a node whose
+  ENABLE bit was cleared still holds an operation that it answered unfinished. The ENABLE
+  obligation of section 6.2 is withdrawn.
   SYSCOACK falls only once the node has been out of the connected vector for two cycles.
 - DVM datasheet: the Comp of a Sync promises that the operations it covers are finished at every
   target other than the Sync's own requester, and the own-Sync obligation is withdrawn. Grant
