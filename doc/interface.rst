@@ -785,9 +785,9 @@ A read that grants SC clears an owner hint that names R.
 Requests that add R to the filter (ReadShared, ReadClean, ReadUnique,
 CleanUnique, MakeUnique) allocate a way on a miss. A failing exclusive
 CleanUnique (section 5.8) adds nothing and does not allocate, though its
-lookup can still hold a way of its set for two cycles (section 7). Other
-requests do not allocate. An entry whose presence vector becomes empty is
-invalidated when its transaction ends.
+lookup can still hold a way of its set (section 7). Other requests do not
+allocate. An entry whose presence vector becomes empty is invalidated when its
+transaction ends.
 The presence bit of R is written at lookup, before any data can reach R.
 Presence bits are cleared only after a snoop response, an Evict or a CopyBack
 shows that the copy is gone.
@@ -1210,8 +1210,12 @@ resent with AllowRetry 0. A bad request gets only Comp with NDERR.
 6 Request pipeline
 ==================
 
-A request that meets no hazard reaches its first outbound flit six cycles
-after the cycle in which RXREQFLITV is high, which is cycle 0.
+On an idle slice, a request that meets no hazard and takes no valid victim
+sends its ReadNoSnp or first snoop in cycle 6, counting the cycle in which
+RXREQFLITV is high as cycle 0. A miss that takes a valid victim sends the first
+snoop of its back-invalidation in cycle 6 and its own flits once the way is
+rewritten for its line (section 5.10). The cycle of a response that is the first outbound
+flit of a request is free.
 
 =====  ========================================================================
 Cycle  Work
@@ -1264,7 +1268,9 @@ counting a retried request at the acceptance of its resend.
        join a way that is being taken as a victim. The lookup of an exclusive
        CleanUnique that misses counts as choosing a way, even when the
        CleanUnique then fails and allocates nothing. No pin is registered for
-       that way, so only the lookups of the next two cycles see it.
+       that way, so only the lookups of the next two cycles see it. A
+       CleanUnique that was handed a way while it waited on a full set and
+       then fails keeps that way pinned until it completes.
    * - a hit on a way pinned by another entry
      - The request waits for that entry to complete and then looks up again.
        A hit on a way reserved for a waiting request (next row) waits in the
@@ -1917,7 +1923,8 @@ SN-F               Discard every transaction from this slice, unfinished
 
 The targets of the specification are listed below. The tests measure them at
 full size with DMT and DCT enabled, link credits returned within 8 cycles and
-snoops answered within 8 cycles.
+snoops answered within 8 cycles. The idle-latency test looks up sets that have
+an invalid way.
 
 .. list-table::
    :header-rows: 1
@@ -2043,9 +2050,10 @@ Item   Decision
        the 96 request entries, and a back-invalidation takes a data line only
        when the victim has an owner.
 6      The decision of cycle 4 is registered before it reaches the snoop
-       engine, the data path and the links, so the first flit of a request
-       leaves in cycle 6, not in cycle 5 as planned. The idle latency is then
-       six cycles from the cycle of RXREQFLITV (section 14).
+       engine, the data path and the links, so a request that meets no hazard
+       and takes no valid victim sends its ReadNoSnp or first snoop in cycle
+       6, not in cycle 5 as planned. The idle latency is then six cycles from
+       the cycle of RXREQFLITV (section 14).
 7      The atomic ALU has three stages: the operand and old value, the 64-bit
        add and compare, then the operation select and the merge into the line.
 =====  ========================================================================

@@ -12,13 +12,15 @@ test unless an item names another run. An item leaves the list when the test
 or run that shows it passes. Failing tests stay in the suite and are named in
 dv/tests/known_failures.txt, so that make test reports them without failing.
 
-No test of the suite fails, and dv/tests/known_failures.txt names none.
-Every target of the slice's section 14 and every figure of the node's section
-13 is met. Full-size synthesis meets the clock for both blocks by the path
-report and the layout estimate, but the placed-wire timing run of the slice
-misses it (section 3). No data corruption or hang is known while the partners
-keep the obligations of the datasheets. The other items below are runs that
-were not made in full, and weaknesses that no test shows as a failure.
+No test of the suite fails, and dv/tests/known_failures.txt names none. Every
+target of the slice's section 14 and every figure of the node's section 13 is
+met, except the idle latency of a filter miss that takes a valid victim, which
+no test measures (section 3).
+Full-size synthesis meets the clock for both blocks by the path report and the
+layout estimate, but the placed-wire timing run of the slice misses it
+(section 3). No data corruption or hang is known while the partners keep the
+obligations of the datasheets. The other items below are runs that were not
+made in full, and weaknesses that no test shows as a failure.
 
 2 Failing tests
 ===============
@@ -82,8 +84,19 @@ The DVM node meets the clock at full size with +368 ps by the path report
 and +181 ps by the layout estimate (make synth FLOW_TOP=bh_dvm). make sta
 times the slice only.
 
-The pipeline departs from the plan of the architecture in one place, given
-below, while the latency target is met.
+The idle latency of a filter miss (specification section 14, 6 cycles or
+less) is missed when the miss takes a valid victim. top_latency_idle looks up
+sets that have an invalid way and measures 6 cycles. A miss that takes a valid
+victim sends its ReadNoSnp only after its back-invalidation has ended, which is
+later than cycle 6, since the back-invalidation's first snoop leaves in cycle 6
+(specification section 6). No test of the suite measures that latency. The
+victim way keeps its line until every holder has answered and dirty data is in
+memory. It is then handed to the request, whose filter write and ReadNoSnp
+follow (specification section 5.10), so that the filter lists the requester
+before data can reach it.
+
+The blocks depart from the plans of their architectures in the places given
+below.
 
 .. list-table::
    :header-rows: 1
@@ -93,14 +106,28 @@ below, while the latency target is met.
      - Departure
      - Reason
    * - first flit of a request
-     - The ReadNoSnp or the forwarded snoop leaves with FLITV in cycle 6,
-       counted from the cycle of RXREQFLITV (cycle 0). The architecture plans
-       it for cycle 5. top_latency_idle measures 6 cycles on both targets
-       against a target of 6 cycles or less. Counted as the architecture
-       counts (cycles 0 to 5 are six cycles), the flit is one cycle late.
+     - For a request that takes no valid victim, the ReadNoSnp or the
+       forwarded snoop leaves with FLITV in cycle 6, counted from the cycle of
+       RXREQFLITV (cycle 0). The architecture plans it for cycle 5.
+       top_latency_idle measures 6 cycles on both targets against a target of
+       6 cycles or less. Counted as the architecture counts (cycles 0 to 5 are
+       six cycles), the flit is one cycle late.
      - The decision of cycle 4 fanned out to the snoop engine, the data path
        and both links and missed the clock by about 590 ps at full size. It
        is now registered (specification sections 6 and 15).
+   * - first response of a request
+     - A Comp, CompDBIDResp or DBIDResp from the tracker that is the first
+       outbound flit of a request leaves later than the six cycles that the
+       architecture plans for every first outbound flit, and the specification
+       leaves its cycle free (section 6). An entry retires only after its
+       response has left. No requirement sets the latency of these responses,
+       and no test of the suite measures it.
+     - The stage 4 bypass carries the ReadNoSnp or snoop but not the
+       response, and the arbiters skip an entry in the cycle that the bypass
+       offers it. The response is then picked from the tracker's entry table,
+       and its flit is registered, for the timing of the read over every entry
+       that builds it (120 at full size), before it joins the RetryAck and
+       PCrdGrant stream of admission.
    * - Syncs merged into two broadcasts (DVM node)
      - The plan of the node asks for 64 Syncs from 64 requesters completed by
        at most two Sync broadcasts. With 32 entries at most 32 operations are
@@ -187,11 +214,6 @@ reasoning. None fails a test.
    * - TXSACTIVE after reset
      - TXSACTIVE rises one cycle after rst_n rises.
      - It is driven from a flop (section 13).
-   * - TXRSP latency
-     - Comp, DBIDResp and CompDBIDResp leave one cycle later than before,
-       because the tracker registers its response flit. An entry retires
-       only after its response has left.
-     - Timing of the 120-entry read that builds the flit.
    * - atomic throughput
      - The buffer runs one atomic at a time, in about 13 cycles from its first
        read to its last write.
@@ -307,7 +329,7 @@ reasoning. None fails a test.
        decision, waits on a full set and fails when decided again keeps the
        pin it was handed until it retires.
      - The pin is kept so that the next waiter on the set is woken.
-       Specification sections 5.2 and 7 state the two-cycle hold.
+       Specification section 7 states the two-cycle hold and the kept pin.
    * - line full report in the proofs
      - The tracker proofs tie the data buffer's line full report to 0, so
        they do not cover the WriteUniquePtl opcode choice.

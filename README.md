@@ -203,7 +203,7 @@ Missed targets and failing tests are listed in `doc/known_issues.rst`.
 
 | Target                                                      | Goal            | Measured                         | Measured by |
 |-------------------------------------------------------------|-----------------|----------------------------------|-------------|
-| Accepted ReadShared to ReadNoSnp, filter miss, idle          | 6 cycles or less | 6 cycles from the RXREQ flit to MEM_TXREQFLITV | `make test` (top_latency_idle) |
+| Accepted ReadShared to ReadNoSnp, filter miss, idle          | 6 cycles or less | 6 cycles from the RXREQ flit to MEM_TXREQFLITV, in sets with an invalid way. Missed, and not measured, for a miss that takes a valid victim (`doc/known_issues.rst`) | `make test` (top_latency_idle) |
 | Accepted ReadShared to forwarded snoop, single-owner hit, idle | 6 cycles or less | 6 cycles from the RXREQ flit to TXSNPFLITV | `make test` (top_latency_idle) |
 | New request accepted, address-disjoint reads, memory latency 40, filter empty | 95% of cycles | 100% (four requesters) | `make test` (top_accept_rate_empty) |
 | The same with every filter way valid                         | 95% of cycles   | 100%, 1.0 evicting reads completed per cycle | `make test` (top_accept_rate_full_filter) |
@@ -236,12 +236,12 @@ adds no feature.
   target other than the Sync's own requester, and the own-Sync obligation is withdrawn. Grant
   spacing at the port, the start of the grant round robins, the condition of the Sync grouping
   figure and the cycles that count for TXSNP busy are stated.
-- Slice: a failing exclusive CleanUnique that misses allocates no filter way, registers no pin
-  and starts no back-invalidation. A WriteUniquePtl whose bytes cover the line, its own or
-  together with snooped bytes, is written with WriteNoSnpFull, and the write-data event of the
-  data buffer now reaches the tracker one cycle later. Write data to the SN-F carries HomeNID
-  zero. Every line of the data buffer computes its own poison, which takes the requester's RXDAT
-  head off the buffer's poison path.
+- Slice: a failing exclusive CleanUnique that misses allocates no filter way and starts no
+  back-invalidation. A WriteUniquePtl whose bytes cover the line, its own or together with
+  snooped bytes, is written with WriteNoSnpFull, and the write-data event of the data buffer now
+  reaches the tracker one cycle later. Write data to the SN-F carries HomeNID zero. Every line
+  of the data buffer computes its own poison, which takes the requester's RXDAT head off the
+  buffer's poison path.
 - Specification: a link credit can be used from the cycle after its LCRDV, a partner raises
   LINKACTIVEREQ again only from STOP, and grant spacing and the round robins are stated as in the
   datasheet.
