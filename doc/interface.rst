@@ -1214,8 +1214,8 @@ On an idle slice, a request that meets no hazard and takes no valid victim
 sends its ReadNoSnp or first snoop in cycle 6, counting the cycle in which
 RXREQFLITV is high as cycle 0. A miss that takes a valid victim sends the first
 snoop of its back-invalidation in cycle 6 and its own flits once the way is
-rewritten for its line (section 5.10). The cycle of a response that is the first outbound
-flit of a request is free.
+rewritten for its line (section 5.10). The cycle of a response that is the
+first outbound flit of a request is free.
 
 =====  ========================================================================
 Cycle  Work
