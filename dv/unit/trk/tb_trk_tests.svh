@@ -291,6 +291,210 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Misses waiting on a fully pinned set: one per unpinned way, in wait order
+  // ---------------------------------------------------------------------------
+  localparam int SET_ORDER_WAITERS = 4;
+
+  typedef struct {
+    int waiters;
+    int spacing;
+    int gap;
+    bit hold;
+  } set_round_t;
+
+  // Anything the tracker has done for a line at its interfaces
+  function automatic bit line_touched(input line_t line, input int key);
+    foreach (mem_reqs[i]) begin
+      if (mem_reqs[i].line == line) begin
+        return 1;
+      end
+    end
+    foreach (snp_jobs[i]) begin
+      if (snp_jobs[i].line == line) begin
+        return 1;
+      end
+    end
+    return txns[key].got_data || txns[key].got_comp || (find_way(line) >= 0);
+  endfunction
+
+  function automatic int read_cycle(input line_t line);
+    foreach (mem_reqs[i]) begin
+      if ((mem_reqs[i].line == line) && (mem_reqs[i].kind == MEM_READ_DMT)) begin
+        return mem_reqs[i].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic expect_served(input int round, input int waiter, input int key, input line_t line,
+                               input int way);
+    if (!txns[key].got_data || (count_mem(line, MEM_READ_DMT) != 1)) begin
+      fail($sformatf("round %0d: waiter %0d not served after way %0d was unpinned", round, waiter,
+                     way));
+    end
+  endtask
+
+  // With hold set, waiters keep their CompAck, so only the holders unpin
+  // ways. Otherwise each served waiter unpins its way for the next one.
+  task automatic set_order_round(input int round, input int set, input set_round_t cfg_round);
+    int    holders     [SF_WAYS];
+    line_t held_lines  [SF_WAYS];
+    int    held_ways   [SF_WAYS];
+    int    order       [SF_WAYS];
+    int    waiter_keys [$];
+    line_t waiter_lines[$];
+    int    parked      [$];
+    int    releases;
+    int    last;
+    int    errors_before;
+
+    reset_dut();
+    errors_before = errors;
+    last          = cfg_round.waiters - 1;
+
+    // Pin every way of the set
+    for (int h = 0; h < SF_WAYS; h++) begin
+      held_lines[h] = line_in_set(set, h);
+      send(h % NUM_RNF, REQ_READ_SHARED, held_lines[h], holders[h], 0, 1);
+    end
+    repeat (60) @(posedge clk);
+    for (int h = 0; h < SF_WAYS; h++) begin
+      held_ways[h] = find_way(held_lines[h]);
+      if ((held_ways[h] < 0) || !txns[holders[h]].got_data) begin
+        fail($sformatf("round %0d: holder %0d did not take a way of set %0d", round, h, set));
+      end
+    end
+
+    // Waiters join one after another
+    for (int i = 0; i < cfg_round.waiters; i++) begin
+      int    k;
+      line_t l;
+      l = line_in_set(set, 100 + i);
+      send((SF_WAYS + i) % NUM_RNF, REQ_READ_SHARED, l, k, 0, cfg_round.hold);
+      waiter_keys.push_back(k);
+      waiter_lines.push_back(l);
+      repeat (cfg_round.spacing) @(posedge clk);
+    end
+
+    // Each waiter looked up and then stays parked without replays
+    repeat (30) @(posedge clk);
+    foreach (waiter_keys[i]) begin
+      int idx;
+      idx = txns[waiter_keys[i]].idx;
+      parked.push_back(lookups.exists(idx) ? lookups[idx] : 0);
+    end
+    repeat (60) @(posedge clk);
+    foreach (waiter_keys[i]) begin
+      int idx;
+      idx = txns[waiter_keys[i]].idx;
+      if ((parked[i] == 0) || (lookups[idx] != parked[i])
+          || line_touched(waiter_lines[i], waiter_keys[i])) begin
+        fail($sformatf("round %0d: waiter %0d is not parked on the full set", round, i));
+      end
+    end
+
+    // Release one holder at a time, in an order unrelated to the way numbers,
+    // and one more than the waiters need
+    for (int j = 0; j < SF_WAYS; j++) begin
+      order[j] = (7 * j + round) % SF_WAYS;
+    end
+    releases = cfg_round.hold ? cfg_round.waiters + 1 : 2;
+    for (int j = 0; j < releases; j++) begin
+      int h;
+      h = order[j];
+      txns[holders[h]].hold_ack = 0;
+      repeat (cfg_round.gap) @(posedge clk);
+
+      if (j == releases - 1) begin
+        if ((count_snp(held_lines[h], SNP_CLEAN_INVALID) != 0)
+            || (find_way(held_lines[h]) != held_ways[h])) begin
+          fail($sformatf("round %0d: way %0d taken after the last waiter was served", round,
+                         held_ways[h]));
+        end
+      end else if (cfg_round.hold) begin
+        expect_served(round, j, waiter_keys[j], waiter_lines[j], held_ways[h]);
+        if (find_way(waiter_lines[j]) != held_ways[h]) begin
+          fail($sformatf("round %0d: waiter %0d took way %0d, the unpinned way was %0d", round, j,
+                         find_way(waiter_lines[j]), held_ways[h]));
+        end
+        if (count_snp(held_lines[h], SNP_CLEAN_INVALID) != 1) begin
+          fail($sformatf("round %0d: line of unpinned way %0d not back-invalidated once", round,
+                         held_ways[h]));
+        end
+        for (int i = j + 1; i < cfg_round.waiters; i++) begin
+          if (line_touched(waiter_lines[i], waiter_keys[i])) begin
+            fail($sformatf("round %0d: waiter %0d served on release %0d, ahead of waiter %0d",
+                           round, i, j, j));
+          end
+        end
+      end else begin
+        // Every waiter in turn on the one way, each evicting the line of the one before
+        foreach (waiter_keys[i]) begin
+          expect_served(round, i, waiter_keys[i], waiter_lines[i], held_ways[h]);
+          if ((i > 0) && (read_cycle(waiter_lines[i]) <= read_cycle(waiter_lines[i-1]))) begin
+            fail($sformatf("round %0d: waiter %0d served before waiter %0d", round, i, i - 1));
+          end
+          if ((i < last) && (count_snp(waiter_lines[i], SNP_CLEAN_INVALID) != 1)) begin
+            fail($sformatf("round %0d: line of waiter %0d not passed on to waiter %0d", round, i,
+                           i + 1));
+          end
+        end
+        if (find_way(waiter_lines[last]) != held_ways[h]) begin
+          fail($sformatf("round %0d: last waiter took way %0d, the unpinned way was %0d", round,
+                         find_way(waiter_lines[last]), held_ways[h]));
+        end
+      end
+    end
+
+    // Remaining pins, then the end state
+    for (int h = 0; h < SF_WAYS; h++) begin
+      txns[holders[h]].hold_ack = 0;
+    end
+    foreach (waiter_keys[i]) begin
+      txns[waiter_keys[i]].hold_ack = 0;
+    end
+    wait_quiet();
+    foreach (waiter_keys[i]) begin
+      int src;
+      src = (SF_WAYS + i) % NUM_RNF;
+      expect_data(waiter_keys[i], RESP_UC);
+      if (cfg_round.hold || (i == last)) begin
+        expect_state(src, waiter_lines[i], CS_UC);
+        expect_filter(waiter_lines[i], 1, NUM_RNF'(1) << src, 1, src, 0);
+      end else begin
+        expect_state(src, waiter_lines[i], CS_I);
+        expect_filter(waiter_lines[i], 0);
+      end
+    end
+    if (errs_logged != 0) begin
+      fail($sformatf("round %0d: error logged", round));
+    end
+    $display("set_order: round %0d, %0d waiters %0d idle cycles apart%s, unpins %0d apart, %s",
+             round, cfg_round.waiters, cfg_round.spacing, cfg_round.hold ? " holding CompAck" : "",
+             cfg_round.gap, (errors == errors_before) ? "served in order" : "failed");
+  endtask
+
+  task automatic test_set_order();
+    set_round_t rounds[5];
+    rounds[0] = '{waiters: 2, spacing: 16, gap: 150, hold: 1};
+    rounds[1] = '{waiters: 4, spacing: 0, gap: 300, hold: 1};
+    rounds[2] = '{waiters: 3, spacing: 5, gap: 100, hold: 1};
+    rounds[3] = '{waiters: 4, spacing: 24, gap: 300, hold: 0};
+    rounds[4] = '{waiters: 3, spacing: 2, gap: 250, hold: 0};
+
+    // A whole set can be pinned only when there are more request entries
+    // than ways, so the reduced size cannot run this test.
+    if (TRACKERS < SF_WAYS + SET_ORDER_WAITERS) begin
+      fail($sformatf("set_order needs %0d request entries, this size has %0d",
+                     SF_WAYS + SET_ORDER_WAITERS, TRACKERS));
+      return;
+    end
+    foreach (rounds[r]) begin
+      set_order_round(r, 30 + 7 * r, rounds[r]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DMT disabled: home-bound read and CompData from the buffer
   // ---------------------------------------------------------------------------
   task automatic test_home_read();
@@ -1653,6 +1857,7 @@
       "back_inv":     test_back_inv();
       "full_set":     test_full_set();
       "sf_busy":      test_sf_busy();
+      "set_order":    test_set_order();
       "home_read":    test_home_read();
       "dataless":     test_dataless();
       "dct":          test_dct();
