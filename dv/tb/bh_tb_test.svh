@@ -218,6 +218,7 @@ class bh_tb_test;
       "model_pin_register_stage":   run_model_pin_register_stage();
       "model_reserved_way_hit":     run_model_reserved_way_hit();
       "model_victim_line_behind_bi": run_model_victim_line_behind_bi();
+      "set_wait_order":    run_set_wait_order();
       "err_wuptl_udp":     run_err_wuptl_udp();
       "atomic_ops":        run_atomic_ops();
       "err_atomic_udp":    run_err_atomic_udp();
@@ -1592,6 +1593,149 @@ class bh_tb_test;
         tb_error($sformatf("set %0d: RN-F 2 holds Y in %s, RN-F 1 holds Z in %s", set,
                            state_name(agent(2).state_of(y)), state_name(agent(1).state_of(z))));
     end
+  endtask
+
+  // ===========================================================================
+  // Wait order on a full set
+  // ===========================================================================
+  // Round timing in cycles
+  localparam int SET_WAIT_SETS     = 16;
+  localparam int SET_WAIT_PIN_TIME = 400;
+  localparam int SET_WAIT_LEAD     = 200;
+  localparam int SET_WAIT_FILLER   = 120;
+  localparam int SET_WAIT_SERVE    = 240;
+
+  // Every way of a set pinned and K misses waiting on it, then K ways unpin
+  // one at a time, far apart. Unpin k must serve waiter k. From round 4 on
+  // the last waiter is sent 0 to 11 cycles after the first CompAck is
+  // released, so it races the first waiter for a way that must already be
+  // reserved.
+  task automatic run_set_wait_order();
+    int          rounds;
+    int unsigned worst;
+    int          inverted;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = SET_WAIT_SETS;
+    if (rounds > SET_WAIT_SETS) begin
+      tb_error($sformatf("set_wait_order: %0d rounds asked, one mapped set each allows %0d",
+                         rounds, SET_WAIT_SETS));
+      rounds = SET_WAIT_SETS;
+    end
+    worst    = 0;
+    inverted = 0;
+
+    for (int r = 0; r < rounds; r++) begin
+      int              set;
+      int              waiters;
+      int              spacing;
+      int              gap;
+      int              late;
+      bit              filler;
+      line_t           miss[$];
+      int              miss_node[$];
+      line_t           unpin_line[$];
+      int              unpin_node[$];
+      longint unsigned send_at[$];
+      longint unsigned free_at[$];
+      int              dbid[$];
+      longint unsigned start;
+      longint unsigned last_end;
+      longint unsigned pins_end;
+      longint unsigned victim_snoop;
+      string           served;
+
+      set     = r;
+      waiters = 2 + r % 3;
+      spacing = 240 + 120 * ((r / 3) % 3);
+      gap     = 6 + 10 * (r % 4);
+      late    = (r >= 4) ? r - 4 : -1;
+      filler  = (r % 2) == 1;
+      start   = cycle + SET_WAIT_PIN_TIME;
+
+      // Waiter send times and CompAck releases
+      for (int k = 0; k < waiters; k++) begin
+        if (k == 0) send_at.push_back(start);
+        else send_at.push_back(send_at[k - 1] + ((k == 1 && filler) ? SET_WAIT_FILLER : gap));
+      end
+      free_at.push_back(send_at[(late >= 0) ? waiters - 2 : waiters - 1] + SET_WAIT_LEAD);
+      for (int k = 1; k < waiters; k++) free_at.push_back(free_at[k - 1] + spacing);
+      if (late >= 0) send_at[waiters - 1] = free_at[0] + longint'(late);
+      last_end = free_at[waiters - 1] + SET_WAIT_SERVE;
+      pins_end = last_end + 20;
+
+      // Pin the set: ways held to the end, then the ways that unpin in turn
+      pin_ways(set, 1, cfg.sf_ways - waiters, pins_end);
+      for (int k = 0; k < waiters; k++) begin
+        unpin_line.push_back(env.set_line(set, 30 + k));
+        unpin_node.push_back(3 + (r + k) % 5);
+        hold_comp_ack(unpin_node[k], unpin_line[k], free_at[k]);
+        agent(unpin_node[k]).request(REQ_READ_SHARED, unpin_line[k]);
+      end
+      wait_answered("reads that unpin in turn");
+      if (cycle + 10 > start)
+        tb_error($sformatf("set %0d: pinning ended at cycle %0d, too late for the first waiter at %0d",
+                           set, cycle, start));
+
+      // Waiters, CompAcks held to the end
+      for (int k = 0; k < waiters; k++) begin
+        miss.push_back(env.set_line(set, 45 + k));
+        miss_node.push_back((r + k) % 3);
+        hold_comp_ack(miss_node[k], miss[k], pins_end);
+        env.schedule(send_at[k], miss_node[k], REQ_READ_SHARED, miss[k]);
+      end
+
+      // A short ReadNoSnp just ahead of the first waiter frees its entry
+      // before the second waiter arrives, so the DBIDs need not follow the
+      // wait order
+      if (filler)
+        env.schedule(send_at[0] - 2, 7, REQ_READ_NO_SNP,
+                     (line_t'(1) << NC_REGION_BIT) | line_t'(r));
+      while (cycle < last_end) cycles(1);
+
+      // Waiter k is served after release k and before release k+1
+      served = "";
+      for (int k = 0; k < waiters; k++) begin
+        longint unsigned done;
+        longint unsigned window_end;
+        done       = done_at(miss_node[k], miss[k]);
+        window_end = (k + 1 < waiters) ? free_at[k + 1] : last_end;
+        if (done != 0) dbid.push_back(agent(miss_node[k]).last_done[miss[k]].dbid);
+        if (done <= free_at[k] || done > window_end) begin
+          tb_error($sformatf("set %0d: waiter %0d of %0d (line %h, RN-F %0d) %s, expected in cycles %0d to %0d",
+                             set, k + 1, waiters, miss[k], miss_node[k],
+                             (done == 0) ? "not done" : $sformatf("done at cycle %0d", done),
+                             free_at[k] + 1, window_end));
+          continue;
+        end
+        if (done - free_at[k] > worst) worst = int'(done - free_at[k]);
+        served = {served, $sformatf(" %0d", done - free_at[k])};
+        if (agent(unpin_node[k]).state_of(unpin_line[k]) != CS_I)
+          tb_error($sformatf("set %0d: RN-F %0d keeps %h in %s, so waiter %0d took another way",
+                             set, unpin_node[k], unpin_line[k],
+                             state_name(agent(unpin_node[k]).state_of(unpin_line[k])), k + 1));
+      end
+
+      // First snoop of the way that unpinned first, to place the late waiter
+      victim_snoop = 0;
+      foreach (env.sb.bi_snoop_line[k])
+        if (env.sb.bi_snoop_line[k] == unpin_line[0] && victim_snoop == 0)
+          victim_snoop = env.sb.bi_snoop_cycle[k];
+
+      foreach (dbid[k]) begin
+        if (k > 0 && dbid[k] < dbid[k - 1]) begin
+          inverted++;
+          break;
+        end
+      end
+      tb_info($sformatf("set %0d: %0d waiters, releases %0d apart, served%s cycles after release, DBIDs %p",
+                        set, waiters, spacing, served, dbid));
+      if (late >= 0 && victim_snoop > free_at[0])
+        tb_info($sformatf("set %0d: last waiter sent %0d cycles after release 1, victim snoop %0d after",
+                          set, late, victim_snoop - free_at[0]));
+      wait_quiet("set wait order round");
+    end
+
+    $display("SET_WAIT_SERVE_MAX %0d", worst);
+    $display("SET_WAIT_DBID_INVERTED %0d of %0d rounds", inverted, rounds);
   endtask
 
   // ===========================================================================

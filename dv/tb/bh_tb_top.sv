@@ -235,7 +235,7 @@ module tb;
 `ifndef BH_TB_NO_SF_PEEK
     line_t line;
     int    filled;
-    if (cfg.test_name.substr(0, 5) != "model_") return;
+    if (cfg.test_name.substr(0, 5) != "model_" && cfg.test_name != "set_wait_order") return;
     filled = 0;
     line   = line_t'('h10_0000);
     while (filled < MAPPED_SETS) begin
