@@ -1720,10 +1720,13 @@ class bh_tb_test;
         if (env.sb.bi_snoop_line[k] == unpin_line[0] && victim_snoop == 0)
           victim_snoop = env.sb.bi_snoop_cycle[k];
 
-      foreach (dbid[k]) begin
-        if (k > 0 && dbid[k] < dbid[k - 1]) begin
-          inverted++;
-          break;
+      // Count a round only when every waiter has a DBID
+      if (dbid.size() == waiters) begin
+        foreach (dbid[k]) begin
+          if (k > 0 && dbid[k] < dbid[k - 1]) begin
+            inverted++;
+            break;
+          end
         end
       end
       tb_info($sformatf("set %0d: %0d waiters, releases %0d apart, served%s cycles after release, DBIDs %p",
@@ -1736,6 +1739,11 @@ class bh_tb_test;
 
     $display("SET_WAIT_SERVE_MAX %0d", worst);
     $display("SET_WAIT_DBID_INVERTED %0d of %0d rounds", inverted, rounds);
+
+    // Without an inverted round, DBID order would pass every round
+    if (inverted == 0)
+      tb_error({"set_wait_order: no round had DBIDs out of wait order, so the order check ",
+                "could not tell wait order from DBID order"});
   endtask
 
   // ===========================================================================
