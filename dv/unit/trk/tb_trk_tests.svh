@@ -300,6 +300,7 @@
     int spacing;
     int gap;
     bit hold;
+    bit short_read;
   } set_round_t;
 
   // Anything the tracker has done for a line at its interfaces
@@ -336,7 +337,8 @@
 
   // With hold set, waiters keep their CompAck, so only the holders unpin
   // ways. Otherwise each served waiter unpins its way for the next one.
-  task automatic set_order_round(input int round, input int set, input set_round_t cfg_round);
+  task automatic set_order_round(input int round, input int set, input set_round_t cfg_round,
+                                 output bit inverted);
     int    holders     [SF_WAYS];
     line_t held_lines  [SF_WAYS];
     int    held_ways   [SF_WAYS];
@@ -347,6 +349,8 @@
     int    releases;
     int    last;
     int    errors_before;
+    int    short_key;
+    string entries;
 
     reset_dut();
     errors_before = errors;
@@ -370,10 +374,35 @@
       int    k;
       line_t l;
       l = line_in_set(set, 100 + i);
+      if (cfg_round.short_read && (i == 0)) begin
+        send(0, REQ_READ_SHARED, line_in_set(set + 1, 0), short_key);
+      end
       send((SF_WAYS + i) % NUM_RNF, REQ_READ_SHARED, l, k, 0, cfg_round.hold);
       waiter_keys.push_back(k);
       waiter_lines.push_back(l);
       repeat (cfg_round.spacing) @(posedge clk);
+
+      // Waiter 1 reuses the entry of the short read, below that of waiter 0.
+      // Free entries are offered in turn, so wait for that one to come round.
+      if (cfg_round.short_read && (i == 0)) begin
+        wait_key_done(short_key);
+        @(negedge clk);
+        for (int c = 0; (c < 4) && (int'(admit.alloc_idx) >= txns[k].idx); c++) begin
+          @(negedge clk);
+        end
+      end
+    end
+
+    // Entry order against wait order
+    inverted = 0;
+    entries  = "";
+    foreach (waiter_keys[i]) begin
+      entries = {entries, $sformatf(" %0d", txns[waiter_keys[i]].idx)};
+      for (int j = i + 1; j < cfg_round.waiters; j++) begin
+        if (txns[waiter_keys[j]].idx < txns[waiter_keys[i]].idx) begin
+          inverted = 1;
+        end
+      end
     end
 
     // Each waiter looked up and then stays parked without replays
@@ -471,26 +500,38 @@
     end
     $display("set_order: round %0d, %0d waiters %0d idle cycles apart%s, unpins %0d apart, %s",
              round, cfg_round.waiters, cfg_round.spacing, cfg_round.hold ? " holding CompAck" : "",
-             cfg_round.gap, (errors == errors_before) ? "served in order" : "failed");
+             cfg_round.gap, $sformatf("entries%s, %s", entries,
+                                      (errors == errors_before) ? "served in order" : "failed"));
   endtask
 
   task automatic test_set_order();
     set_round_t rounds[5];
-    rounds[0] = '{waiters: 2, spacing: 16, gap: 150, hold: 1};
-    rounds[1] = '{waiters: 4, spacing: 0, gap: 300, hold: 1};
-    rounds[2] = '{waiters: 3, spacing: 5, gap: 100, hold: 1};
-    rounds[3] = '{waiters: 4, spacing: 24, gap: 300, hold: 0};
-    rounds[4] = '{waiters: 3, spacing: 2, gap: 250, hold: 0};
+    bit         inverted;
+    bit         any_inverted;
+    rounds[0] = '{waiters: 2, spacing: 16, gap: 150, hold: 1, short_read: 1};
+    rounds[1] = '{waiters: 4, spacing: 0, gap: 300, hold: 1, short_read: 0};
+    rounds[2] = '{waiters: 3, spacing: 5, gap: 100, hold: 1, short_read: 0};
+    rounds[3] = '{waiters: 4, spacing: 24, gap: 300, hold: 0, short_read: 1};
+    rounds[4] = '{waiters: 3, spacing: 2, gap: 250, hold: 0, short_read: 0};
 
-    // A whole set can be pinned only when there are more request entries
-    // than ways, so the reduced size cannot run this test.
+    // Pinning a whole set and keeping misses waiting on it takes more request
+    // entries than ways, so the reduced size cannot run this test.
     if (TRACKERS < SF_WAYS + SET_ORDER_WAITERS) begin
       fail($sformatf("set_order needs %0d request entries, this size has %0d",
                      SF_WAYS + SET_ORDER_WAITERS, TRACKERS));
       return;
     end
+
+    any_inverted = 0;
     foreach (rounds[r]) begin
-      set_order_round(r, 30 + 7 * r, rounds[r]);
+      set_order_round(r, 30 + 7 * r, rounds[r], inverted);
+      any_inverted |= inverted;
+    end
+
+    // A tracker that wakes the lowest entry instead of the oldest waiter
+    // passes every round in which entries rise with the wait order.
+    if (!any_inverted) begin
+      fail("set_order: no round had a later waiter on a lower entry than an earlier one");
     end
   endtask
 
