@@ -133,7 +133,7 @@ planned (not written or not run yet).
      - medium
      - The first way of a full set to unpin is reserved for the oldest request
        waiting on that set.
-     - top_r10_hot_set, top_set_wait_order
+     - top_r10_hot_set, top_set_wait_order, trk_full_set_order
      - passes
    * - R11
      - An AtomicStore ADD meets a UDP line, and the memory read for the rest of
