@@ -51,6 +51,7 @@ WriteUnique reserve (RSV_WA)    4          1          max(1, TRACKERS/24)
 shared request entries          84         14         TRACKERS - RSV_CB - RSV_WA
 logical processors              128        16         NUM_RNF x 2
 data lines reserved for BI      2          2          fixed
+free lines for an early read    16         16         DATA_LINES / 2
 filter clear after reset        1,024      64         SF_SETS/SF_BANKS cycles
 ==============================  =========  =========  =============================
 
@@ -795,8 +796,10 @@ shows that the copy is gone.
 "Memory" in the tables means a ReadNoSnp to the SN-F. When CTRL.DMT_EN is 1
 and the data goes to the requester unchanged, the read is a DMT read and the
 SN-F sends CompData to R. Otherwise the data comes to the home and the home
-sends CompData with the same Resp and RespErr. A read that grants a Unique
-state is issued only after every invalidating snoop has been answered.
+sends CompData with the same Resp and RespErr. A read that takes a valid victim
+can read through the home while CTRL.DMT_EN is 1 (section 5.10). A read that
+grants a Unique state is issued only after every invalidating snoop has been
+answered.
 
 The home chooses the granted state and RespErr of every CompData, DMT included,
 with one exception. For SnpUniqueFwd the forwarder chooses UC or UD_PD and
@@ -1131,8 +1134,22 @@ It sends SnpCleanInvalid to every holder of the victim line, takes a data line
 only when the victim has an owner, and writes dirty data to memory
 (WriteNoSnpFull, or WriteNoSnpPtl for partial data) before the way is reused.
 When every holder has answered and the memory has returned Comp, the way is
-rewritten for the new line and the request continues. When every way of the set
+rewritten for the new line and handed to the request. When every way of the set
 is pinned, the request waits (section 7).
+
+A read (ReadShared, ReadClean or ReadUnique) that takes a valid victim does
+not wait for the way before it reads memory. It takes a data line and sends a
+home-bound ReadNoSnp in the same cycle as the first snoop of the
+back-invalidation (section 6). The data waits in the buffer, and CompData
+leaves only after the way has been rewritten with R present, so R never holds
+the line before the filter lists it. While CTRL.DMT_EN is 1, a read reads
+through the home in this way only when at least 16 data lines (DATA_LINES / 2)
+are free as it decides. Otherwise it waits for the way and then sends a DMT
+ReadNoSnp, as a read into an invalid way does. The limit keeps data lines and
+the memory read data channel for the back-invalidations and DMT reads of a warm
+filter, whose acceptance rate home-bound reads alone would halve (section
+14.1). CleanUnique and MakeUnique read no memory and send their Comp after the
+way has been handed over.
 
 A miss that needs a back-invalidation entry while none is free joins a queue
 of such misses in the order of their decisions. Whenever an entry is free and
@@ -1213,9 +1230,10 @@ resent with AllowRetry 0. A bad request gets only Comp with NDERR.
 On an idle slice, a request that meets no hazard and takes no valid victim
 sends its ReadNoSnp or first snoop in cycle 6, counting the cycle in which
 RXREQFLITV is high as cycle 0. A miss that takes a valid victim sends the first
-snoop of its back-invalidation in cycle 6 and its own flits once the way is
-rewritten for its line (section 5.10). The cycle of a response that is the
-first outbound flit of a request is free.
+snoop of its back-invalidation in cycle 6. A read that reads through the home
+for it (section 5.10) sends its ReadNoSnp in cycle 6 as well, and every other
+flit of such a miss waits until the way has been rewritten for its line. The
+cycle of a response that is the first outbound flit of a request is free.
 
 =====  ========================================================================
 Cycle  Work
@@ -1923,8 +1941,9 @@ SN-F               Discard every transaction from this slice, unfinished
 
 The targets of the specification are listed below. The tests measure them at
 full size with DMT and DCT enabled, link credits returned within 8 cycles and
-snoops answered within 8 cycles. The idle-latency test looks up sets that have
-an invalid way.
+snoops answered within 8 cycles. The filter-miss latency is measured at both
+sizes in sets that have an invalid way and in full sets, whose victim is held
+in UC by one RN-F or in SC by two.
 
 .. list-table::
    :header-rows: 1
@@ -2030,7 +2049,7 @@ further misses wait in order (section 5.10). These cases carry no target.
 15 Design decisions
 ===================
 
-Seven decisions change or complete the architecture after its second review.
+Eight decisions change or complete the architecture after its second review.
 The design review document holds the failing cases.
 
 =====  ========================================================================
@@ -2056,4 +2075,10 @@ Item   Decision
        the cycle of RXREQFLITV (section 14).
 7      The atomic ALU has three stages: the operand and old value, the 64-bit
        add and compare, then the operation select and the merge into the line.
+8      A read that takes a valid victim reads through the home while half of
+       the data lines are free, and its CompData waits in the buffer for the
+       way. The plan has every allocating miss wait for the way before its
+       ReadNoSnp, which put that ReadNoSnp 12 or more cycles after the
+       6-cycle target. A DMT read cannot start earlier, because the SN-F could
+       deliver the line before the filter lists the requester.
 =====  ========================================================================
