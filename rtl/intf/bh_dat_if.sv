@@ -14,6 +14,15 @@ interface bh_dat_if #(
   logic                 la_reserved;
   logic                 la_pair;
 
+  // Second ordinary allocation in the same cycle, never beside a pair,
+  // transfer on la_second_valid && la_second_ready
+  logic                 la_second_valid;
+  logic                 la_second_ready;
+  logic [IDX_W-1:0]     la_second_idx;
+
+  // At least half of the data lines free, registered
+  logic                 lines_spare;
+
   // Data line release
   logic                 lf_valid;
   logic [IDX_W-1:0]     lf_idx;
@@ -68,6 +77,10 @@ interface bh_dat_if #(
       output la_idx,
       output la_reserved,
       output la_pair,
+      output la_second_valid,
+      input la_second_ready,
+      output la_second_idx,
+      input lines_spare,
       output lf_valid,
       output lf_idx,
       output cd_valid,
@@ -106,6 +119,10 @@ interface bh_dat_if #(
       input la_idx,
       input la_reserved,
       input la_pair,
+      input la_second_valid,
+      output la_second_ready,
+      input la_second_idx,
+      output lines_spare,
       input lf_valid,
       input lf_idx,
       input cd_valid,

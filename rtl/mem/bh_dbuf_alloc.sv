@@ -20,6 +20,10 @@ module bh_dbuf_alloc
     input  logic [IDX_W-1:0] la_idx,
     input  logic             la_reserved,
     input  logic             la_pair,
+    input  logic             la_second_valid,
+    output logic             la_second_ready,
+    input  logic [IDX_W-1:0] la_second_idx,
+    output logic             lines_spare,
     input  logic             lf_valid,
     input  logic [IDX_W-1:0] lf_idx,
 
@@ -52,6 +56,8 @@ module bh_dbuf_alloc
   logic [    LINE_W-1:0] last_free;
   logic                  la_fire;
   logic                  la_pair_fire;
+  logic                  la_second_fire;
+  logic                  top_fire;
   logic                  lf_fire;
   logic                  lf_pair_fire;
   logic [    LINE_W-1:0] lf_line;
@@ -75,6 +81,13 @@ module bh_dbuf_alloc
 
   assign la_fire      = la_valid && la_ready;
   assign la_pair_fire = la_fire && la_pair;
+
+  // The second allocation takes the top free line, as a pair does, so the
+  // tracker never offers both. It counts the first as taken, which keeps its
+  // ready off the first allocation's handshake.
+  assign la_second_ready = (free_count > COUNT_W'(RESERVED + 1));
+  assign la_second_fire  = la_second_valid && la_second_ready;
+  assign top_fire        = la_pair_fire || la_second_fire;
 
   always_comb begin
     first_free = '0;
@@ -100,7 +113,7 @@ module bh_dbuf_alloc
   assign lf_operand_line     = operand_of[lf_idx];
   assign clear_valid         = la_fire;
   assign clear_line          = first_free;
-  assign clear_operand_valid = la_pair_fire;
+  assign clear_operand_valid = top_fire;
   assign clear_operand_line  = last_free;
 
   // ===========================================================================
@@ -114,7 +127,7 @@ module bh_dbuf_alloc
       if (la_fire) begin
         free_map[first_free] <= 1'b0;
       end
-      if (la_pair_fire) begin
+      if (top_fire) begin
         free_map[last_free] <= 1'b0;
       end
       if (lf_fire) begin
@@ -123,8 +136,17 @@ module bh_dbuf_alloc
       if (lf_pair_fire) begin
         free_map[lf_operand_line] <= 1'b1;
       end
-      free_count <= free_count - COUNT_W'(la_fire) - COUNT_W'(la_pair_fire) + COUNT_W'(lf_fire)
+      free_count <= free_count - COUNT_W'(la_fire) - COUNT_W'(top_fire) + COUNT_W'(lf_fire)
           + COUNT_W'(lf_pair_fire);
+    end
+  end
+
+  // Half the buffer free, for the tracker's early reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lines_spare <= 1'b0;
+    end else begin
+      lines_spare <= (free_count >= COUNT_W'(DATA_LINES / 2));
     end
   end
 
@@ -146,6 +168,10 @@ module bh_dbuf_alloc
         owned[la_idx]  <= 1'b1;
         paired[la_idx] <= la_pair;
       end
+      if (la_second_fire) begin
+        owned[la_second_idx]  <= 1'b1;
+        paired[la_second_idx] <= 1'b0;
+      end
     end
   end
 
@@ -153,6 +179,9 @@ module bh_dbuf_alloc
     if (la_fire) begin
       line_of[la_idx]    <= first_free;
       operand_of[la_idx] <= last_free;
+    end
+    if (la_second_fire) begin
+      line_of[la_second_idx] <= last_free;
     end
   end
 

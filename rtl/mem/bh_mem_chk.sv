@@ -19,10 +19,16 @@ module bh_mem_chk
     input logic                  la_ready,
     input logic [     IDX_W-1:0] la_idx,
     input logic                  la_reserved,
+    input logic                  la_pair,
+    input logic                  la_second_valid,
+    input logic                  la_second_ready,
+    input logic [     IDX_W-1:0] la_second_idx,
     input logic                  lf_valid,
     input logic [     IDX_W-1:0] lf_idx,
     input logic                  clear_valid,
     input logic [    LINE_W-1:0] clear_line,
+    input logic                  clear_operand_valid,
+    input logic [    LINE_W-1:0] clear_operand_line,
     input logic [DATA_LINES-1:0] free_lines,
 
     // Buffer ports
@@ -90,6 +96,9 @@ module bh_mem_chk
       if (la_valid && la_ready) begin
         owned[la_idx] <= 1'b1;
       end
+      if (la_second_valid && la_second_ready) begin
+        owned[la_second_idx] <= 1'b1;
+      end
     end
   end
 
@@ -113,6 +122,28 @@ module bh_mem_chk
   assert property (la_valid && la_ready |-> !owned[la_idx])
   else $error("entry %0d allocated a second line", la_idx);
 
+  a_second_free_line :
+  assert property (clear_operand_valid |-> free_lines[clear_operand_line]
+                   && !(clear_valid && clear_line == clear_operand_line))
+  else $error("second line %0d allocated while in use", clear_operand_line);
+
+  a_second_in_range :
+  assert property (la_second_valid |-> la_second_idx < IDX_W'(ENTRIES))
+  else $error("second allocation for entry %0d out of range", la_second_idx);
+
+  a_second_new_owner :
+  assert property (la_second_valid && la_second_ready |-> !owned[la_second_idx]
+                   && !(la_valid && la_ready && la_idx == la_second_idx))
+  else $error("entry %0d allocated a second line", la_second_idx);
+
+  a_second_not_beside_pair :
+  assert property (la_second_valid |-> !(la_valid && la_pair))
+  else $error("second allocation offered beside a pair");
+
+  a_second_reserve_kept :
+  assert property (la_second_valid && la_second_ready |-> $countones(free_lines) > RESERVED + 1)
+  else $error("second allocation took a reserved line");
+
   a_free_owner :
   assert property (lf_valid |-> owned[lf_idx])
   else $error("entry %0d freed a line it does not own", lf_idx);
@@ -125,7 +156,8 @@ module bh_mem_chk
   // data comes back later. A write must name a line that holds its data.
   a_line_for_home_read :
   assert property (req_valid && req_ready && req_kind == MEM_READ_HOME |-> owned[req_idx]
-                   || (la_valid && la_ready && la_idx == req_idx))
+                   || (la_valid && la_ready && la_idx == req_idx)
+                   || (la_second_valid && la_second_ready && la_second_idx == req_idx))
   else $error("home read of entry %0d with no data line", req_idx);
 
   a_line_for_write :
@@ -246,6 +278,8 @@ module bh_mem_chk
   cover property (rxdat_valid && !mem_rxdat_ready);
   c_two_errors :
   cover property (err_valid && err_count == 2);
+  c_second_alloc :
+  cover property (la_second_valid && la_second_ready && la_valid && la_ready);
   c_reserved_alloc :
   cover property (la_valid && la_ready && la_reserved && $countones(free_lines) <= RESERVED);
 
@@ -263,10 +297,16 @@ bind bh_datapath bh_mem_chk #(
     .la_ready       (dat.la_ready),
     .la_idx         (dat.la_idx),
     .la_reserved    (dat.la_reserved),
+    .la_pair        (dat.la_pair),
+    .la_second_valid(dat.la_second_valid),
+    .la_second_ready(dat.la_second_ready),
+    .la_second_idx  (dat.la_second_idx),
     .lf_valid       (dat.lf_valid),
     .lf_idx         (dat.lf_idx),
     .clear_valid    (clear_valid),
     .clear_line     (clear_line),
+    .clear_operand_valid(clear_operand_valid),
+    .clear_operand_line (clear_operand_line),
     .free_lines     (u_alloc.free_map),
     .ram_wr_en      (ram_wr_en),
     .ram_wr_addr    (ram_wr_addr),

@@ -376,6 +376,8 @@ module tb_mem;
   initial begin
     dat.la_valid  = 1'b0;
     dat.la_pair   = 1'b0;
+    dat.la_second_valid = 1'b0;
+    dat.la_second_idx   = '0;
     dat.at_valid  = 1'b0;
     dat.lf_valid  = 1'b0;
     dat.cd_valid  = 1'b0;
