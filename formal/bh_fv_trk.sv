@@ -70,6 +70,8 @@ module bh_fv_trk
 
     // Data path
     input logic                   la_ready,
+    input logic                   la_second_ready,
+    input logic                   lines_spare,
     input logic                   cd_ready,
     input logic                   cd_done_valid,
     input logic [      IDX_W-1:0] cd_done_idx,
@@ -190,6 +192,8 @@ module bh_fv_trk
   assign mem.wr_comp_resp_err  = wr_comp_resp_err;
 
   assign dat.la_ready          = la_ready;
+  assign dat.la_second_ready   = la_second_ready;
+  assign dat.lines_spare       = lines_spare;
   assign dat.cd_ready          = cd_ready;
   assign dat.cd_done_valid     = cd_done_valid;
   assign dat.cd_done_idx       = cd_done_idx;
@@ -709,6 +713,10 @@ module bh_fv_trk
     a_la_live :
     assert property (@(posedge clk)
         !rst_n || !dat.la_valid || (int'(dat.la_idx) < ENTRIES && live_now[dat.la_idx]));
+
+    a_la_second_live :
+    assert property (@(posedge clk) !rst_n || !dat.la_second_valid
+        || (int'(dat.la_second_idx) < TRACKERS && live_now[dat.la_second_idx]));
 
     a_cd_live :
     assert property (@(posedge clk) !rst_n || !dat.cd_valid

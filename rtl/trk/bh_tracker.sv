@@ -59,6 +59,11 @@ module bh_tracker
   logic       [    ENTRIES-1:0] has_line;
   resp_err_e                    data_err      [ENTRIES];
   logic       [      IDX_W-1:0] bi_owner      [ENTRIES];
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [    ENTRIES-1:0] blocked;
+  logic       [    ENTRIES-1:0] early;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [LINE_ADDR_W-1:0] line          [ENTRIES];
   logic       [      SET_W-1:0] set           [ENTRIES];
   logic       [    ENTRIES-1:0] pin_valid;
@@ -273,6 +278,7 @@ module bh_tracker
   logic                 d_bi_start;
   logic                 d_bi_select;
   logic                 d_bi_wait;
+  logic                 d_early;
   flags_t               d_flags;
   plan_t                d_plan;
   logic                 d_e_write;
@@ -312,6 +318,7 @@ module bh_tracker
       .bi_open      (bi_open),
       .bi_reserved  (bi_reserved),
       .dmt_en       (cfg.dmt_en),
+      .lines_spare  (dat.lines_spare),
       .dct_en       (cfg.dct_en),
       .excl_pass    (excl.check_pass),
       .way          (d_way),
@@ -323,6 +330,7 @@ module bh_tracker
       .bi_start     (d_bi_start),
       .bi_select    (d_bi_select),
       .bi_wait      (d_bi_wait),
+      .early        (d_early),
       .flags        (d_flags),
       .plan         (d_plan),
       .e_write      (d_e_write),
@@ -375,6 +383,9 @@ module bh_tracker
   // blocked, so the bypass carries the new back-invalidation's data line and
   // snoop in its place. The payload is steered before the exclusive check,
   // which comes late, and a decision that then starts none is not bypassed.
+  // The memory request always comes from the request itself. Beside a
+  // back-invalidation it is an early read, whose line takes the second
+  // allocation port.
   logic                        byp_valid;
   logic      [      IDX_W-1:0] byp_idx;
   logic      [LINE_ADDR_W-1:0] byp_line;
@@ -392,6 +403,12 @@ module bh_tracker
   assign byp_plan     = d_bi_select ? bi_plan : d_plan;
   assign byp_presence = d_bi_select ? s4_victim_presence : d_e_presence;
   assign byp_owner    = d_bi_select ? s4_victim_owner : d_e_owner;
+
+  logic byp_read_mem;
+  logic byp_read_second;
+
+  assign byp_read_mem    = d_flags.mem_rd && (!d_bi_select || d_early);
+  assign byp_read_second = d_bi_select && d_early && d_flags.la;
 
   flags_t s4_flags;
   flags_t bi_flags;
@@ -706,6 +723,7 @@ module bh_tracker
   logic             mem_is_rd;
   logic             la_take;
   logic [IDX_W-1:0] la_idx;
+  logic             la_second_take;
   logic             cd_take;
   logic [IDX_W-1:0] cd_idx;
   logic             rsp_take;
@@ -737,6 +755,7 @@ module bh_tracker
       .bi_unblock       (wake_bi_owner),
       .byp_valid        (byp_valid),
       .byp_idx          (byp_idx),
+      .byp_read_idx     (s4_idx),
       .s4_valid         (s4_valid),
       .s4_idx           (s4_idx),
       .s4_phase         (d_phase),
@@ -750,6 +769,7 @@ module bh_tracker
       .s4_e_dirty       (d_e_dirty),
       .s4_listed        (d_listed),
       .s4_bi_block      (d_bi_start),
+      .s4_early         (d_early),
       .bi_valid         (bi_valid),
       .bi_idx           (bi_free_idx),
       .bi_qos           (s4_info.qos),
@@ -801,6 +821,8 @@ module bh_tracker
       .mem_is_rd        (mem_is_rd),
       .la_take          (la_take),
       .la_idx           (la_idx),
+      .la_second_take   (la_second_take),
+      .la_second_idx    (dat.la_second_idx),
       .cd_take          (cd_take),
       .cd_idx           (cd_idx),
       .rsp_take         (rsp_take),
@@ -833,6 +855,8 @@ module bh_tracker
       .has_line         (has_line),
       .data_err         (data_err),
       .bi_owner         (bi_owner),
+      .blocked          (blocked),
+      .early            (early),
       .want_snp         (want_snp),
       .want_mem_rd      (want_mem_rd),
       .want_mem_wr      (want_mem_wr),
@@ -889,6 +913,12 @@ module bh_tracker
       .s4_plan          (byp_plan),
       .s4_e_presence    (byp_presence),
       .s4_e_owner       (byp_owner),
+      .s4_read_idx      (s4_idx),
+      .s4_read_line     (s4_line),
+      .s4_read_info     (s4_info),
+      .s4_read_plan     (d_plan),
+      .s4_read_mem      (byp_read_mem),
+      .s4_read_second   (byp_read_second),
       .snp_take         (snp_take),
       .snp_idx          (snp_idx),
       .mem_take         (mem_take),
@@ -896,6 +926,7 @@ module bh_tracker
       .mem_is_rd        (mem_is_rd),
       .la_take          (la_take),
       .la_idx           (la_idx),
+      .la_second_take   (la_second_take),
       .cd_take          (cd_take),
       .cd_idx           (cd_idx),
       .rsp_take         (rsp_take),
@@ -940,6 +971,9 @@ module bh_tracker
       .la_idx_out       (dat.la_idx),
       .la_reserved      (dat.la_reserved),
       .la_pair          (dat.la_pair),
+      .la_second_valid  (dat.la_second_valid),
+      .la_second_ready  (dat.la_second_ready),
+      .la_second_idx    (dat.la_second_idx),
       .lf_valid         (dat.lf_valid),
       .lf_idx           (dat.lf_idx),
       .cd_valid         (dat.cd_valid),

@@ -22,6 +22,8 @@ module bh_trk_chk
     input logic      [    ENTRIES-1:0] pin_valid,
     input logic      [      WAY_W-1:0] pin_way         [ENTRIES],
     input logic      [    ENTRIES-1:0] done,
+    input logic      [    ENTRIES-1:0] blocked,
+    input logic      [    ENTRIES-1:0] early,
     input logic                        alloc_fire,
     input logic      [      IDX_W-1:0] alloc_idx,
     input logic                        bi_valid,
@@ -51,6 +53,8 @@ module bh_trk_chk
     input logic                        la_valid,
     input logic                        la_ready,
     input logic      [      IDX_W-1:0] la_idx,
+    input logic                        la_second_valid,
+    input logic      [      IDX_W-1:0] la_second_idx,
     input logic                        cd_valid,
     input logic                        cd_ready,
     input logic      [      IDX_W-1:0] cd_idx,
@@ -129,6 +133,39 @@ module bh_trk_chk
   else $error("entry %0d completed with a flag pending", req_retire_idx);
 
   // ===========================================================================
+  // Requests behind a back-invalidation
+  // ===========================================================================
+  // Only an early read's line and home-bound read leave before the way is
+  // handed over, and its CompData follows its filter write
+  a_blocked_no_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !blocked[job_idx])
+  else $error("snoop of entry %0d before its way was handed over", job_idx);
+
+  a_blocked_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) up_valid |-> !blocked[up_idx])
+  else $error("filter write of entry %0d before its way was handed over", up_idx);
+
+  a_blocked_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cd_valid |-> !blocked[cd_idx] && !(early[cd_idx] && flags[cd_idx].up))
+  else $error("CompData of entry %0d before its filter write", cd_idx);
+
+  a_blocked_read_home :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_valid |-> !blocked[mem_idx] || (early[mem_idx] && (mem_kind == MEM_READ_HOME)))
+  else $error("memory request of entry %0d before its way was handed over", mem_idx);
+
+  a_blocked_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      la_valid |-> !blocked[la_idx] || early[la_idx])
+  else $error("data line for entry %0d before its way was handed over", la_idx);
+
+  a_second_line_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      la_second_valid |-> (int'(la_second_idx) < TRACKERS) && early[la_second_idx])
+  else $error("second data line for entry %0d, which reads no memory early", la_second_idx);
+
+  // ===========================================================================
   // Neighbour handshakes
   // ===========================================================================
   a_rs_follows_lookup :
@@ -205,6 +242,8 @@ bind bh_tracker bh_trk_chk #(
     .pin_valid       (pin_valid),
     .pin_way         (pin_way),
     .done            (done),
+    .blocked         (blocked),
+    .early           (early),
     .alloc_fire      (s1_fire),
     .alloc_idx       (alloc_idx),
     .bi_valid        (bi_valid),
@@ -234,6 +273,8 @@ bind bh_tracker bh_trk_chk #(
     .la_valid        (dat.la_valid),
     .la_ready        (dat.la_ready),
     .la_idx          (dat.la_idx),
+    .la_second_valid (dat.la_second_valid),
+    .la_second_idx   (dat.la_second_idx),
     .cd_valid        (dat.cd_valid),
     .cd_ready        (dat.cd_ready),
     .cd_idx          (dat.cd_idx),

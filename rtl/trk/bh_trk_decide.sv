@@ -31,6 +31,7 @@ module bh_trk_decide
     input logic                    bi_open,
     input logic                    bi_reserved,
     input logic                    dmt_en,
+    input logic                    lines_spare,
     input logic                    dct_en,
     input logic                    excl_pass,
 
@@ -43,6 +44,7 @@ module bh_trk_decide
     output logic                 bi_start,
     output logic                 bi_select,
     output logic                 bi_wait,
+    output logic                 early,
     output flags_t               flags,
     output plan_t                plan,
     output logic                 e_write,
@@ -177,6 +179,7 @@ module bh_trk_decide
     excl_set       = 1'b0;
     excl_clear     = 1'b0;
     unsupported    = 1'b0;
+    early          = 1'b0;
 
     plan.rd_dmt    = dmt_en;
     plan.grant_err = RESP_ERR_OK;
@@ -417,13 +420,18 @@ module bh_trk_decide
         end
       endcase
 
-      // Home-bound reads need a data line and CompData from the buffer
+      // Home-bound reads need a data line and CompData from the buffer. A
+      // read whose way is still being back-invalidated reads through the
+      // home while lines are spare, because DMT data could reach the
+      // requester before the filter lists it.
       if (flags.mem_rd && (cls != CLS_ATOMIC)) begin
-        if (dmt_en) begin
+        early = bi_start && (!dmt_en || lines_spare);
+        if (dmt_en && !early) begin
           flags.receipt = !info.exp_comp_ack;
         end else begin
-          flags.la = 1'b1;
-          flags.cd = 1'b1;
+          flags.la    = 1'b1;
+          flags.cd    = 1'b1;
+          plan.rd_dmt = 1'b0;
         end
       end
     end

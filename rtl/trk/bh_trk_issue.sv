@@ -57,6 +57,12 @@ module bh_trk_issue
     input plan_t                       s4_plan,
     input logic      [    NUM_RNF-1:0] s4_e_presence,
     input logic      [      RNF_W-1:0] s4_e_owner,
+    input logic      [      IDX_W-1:0] s4_read_idx,
+    input logic      [LINE_ADDR_W-1:0] s4_read_line,
+    input req_info_t                   s4_read_info,
+    input plan_t                       s4_read_plan,
+    input logic                        s4_read_mem,
+    input logic                        s4_read_second,
 
     // Transfers
     output logic             snp_take,
@@ -66,6 +72,7 @@ module bh_trk_issue
     output logic             mem_is_rd,
     output logic             la_take,
     output logic [IDX_W-1:0] la_idx,
+    output logic             la_second_take,
     output logic             cd_take,
     output logic [IDX_W-1:0] cd_idx,
     output logic             rsp_take,
@@ -118,6 +125,9 @@ module bh_trk_issue
     output logic      [   IDX_W-1:0] la_idx_out,
     output logic                     la_reserved,
     output logic                     la_pair,
+    output logic                     la_second_valid,
+    input  logic                     la_second_ready,
+    output logic      [   IDX_W-1:0] la_second_idx,
     output logic                     lf_valid,
     output logic      [   IDX_W-1:0] lf_idx,
     output logic                     cd_valid,
@@ -261,13 +271,24 @@ module bh_trk_issue
   logic                        s5_valid;
   logic      [      IDX_W-1:0] s5_idx;
   logic      [LINE_ADDR_W-1:0] s5_line;
+  // The memory fields of these travel in the read copies below
+  /* verilator lint_off UNUSEDSIGNAL */
   req_info_t                   s5_info;
   plan_t                       s5_plan;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [    NUM_RNF-1:0] s5_presence;
   logic      [      RNF_W-1:0] s5_owner;
   logic                        s5_la;
   logic                        s5_snp;
   logic                        s5_mem;
+  logic                        s5_second;
+  logic      [      IDX_W-1:0] s5_read_idx;
+  logic      [LINE_ADDR_W-1:0] s5_read_line;
+  req_info_t                   s5_read_info;
+  plan_t                       s5_read_plan;
+  logic                        second_bypass;
+  logic                        second_taken;
+  logic                        mem_line_ok;
   logic                        la_go;
   logic                        snp_go;
   logic                        mem_go;
@@ -305,7 +326,7 @@ module bh_trk_issue
       .req        (want_mem),
       .take       (mem_arb_take),
       .force_valid(mem_bypass && !req_ready),
-      .force_idx  (s5_idx),
+      .force_idx  (s5_read_idx),
       .valid      (mem_arb_valid),
       .idx        (mem_arb_idx),
       .next_idx   (mem_arb_next),
@@ -398,7 +419,9 @@ module bh_trk_issue
   // The stage 4 actions are registered and offered in the next cycle, but only
   // on a channel whose arbiter holds no pick for that cycle. The entry's flags
   // are already in the table, so an offer that is not taken falls back to the
-  // arbiter, which keeps a stalled offer presented.
+  // arbiter, which keeps a stalled offer presented. The memory request is
+  // registered apart, because beside a back-invalidation it belongs to the
+  // request, not to the entry that the other channels carry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s5_valid <= 1'b0;
@@ -423,15 +446,26 @@ module bh_trk_issue
       s5_owner    <= s4_e_owner;
       s5_la       <= s4_flags.la;
       s5_snp      <= s4_flags.snp;
-      s5_mem      <= s4_flags.mem_rd;
+      s5_mem      <= s4_read_mem;
+      s5_second   <= s4_read_second;
+      s5_read_idx  <= s4_read_idx;
+      s5_read_line <= s4_read_line;
+      s5_read_info <= s4_read_info;
+      s5_read_plan <= s4_read_plan;
     end
   end
+
+  // The second allocation is offered only while the arbiter holds no pick,
+  // so it never meets an atomic's pair
+  assign second_bypass = s5_valid && s5_second && la_go;
+  assign second_taken  = second_bypass && la_second_ready;
+  assign mem_line_ok   = s5_second ? second_taken : (!s5_la || la_byp_taken);
 
   assign la_bypass     = s5_valid && s5_la && la_go;
   assign la_byp_taken  = la_bypass && la_ready;
   assign snp_bypass    = s5_valid && s5_snp && snp_go && (!s5_la || la_byp_taken);
   assign snp_byp_taken = snp_bypass && job_ready;
-  assign mem_bypass    = s5_valid && s5_mem && mem_go && (!s5_la || la_byp_taken);
+  assign mem_bypass    = s5_valid && s5_mem && mem_go && mem_line_ok;
   assign mem_byp_taken = mem_bypass && req_ready;
 
   // ===========================================================================
@@ -447,6 +481,10 @@ module bh_trk_issue
   assign la_idx_out  = la_idx;
   assign la_reserved = (int'(la_idx_out) >= TRACKERS);
   assign la_pair     = la_bypass ? is_atomic(s5_info.opcode) : la_arb_pair;
+
+  assign la_second_valid = second_bypass;
+  assign la_second_idx   = s5_read_idx;
+  assign la_second_take  = second_taken;
 
   // The pair test of the arbiter's pick is read from the table a cycle ahead,
   // with the pick, to keep the class mux off the allocation and bypass paths.
@@ -517,14 +555,14 @@ module bh_trk_issue
   assign mem_idx           = req_idx;
   assign mem_is_rd         = sel_rd;
 
-  assign mem_info          = mem_bypass ? s5_info : info_slot[mem_sel];
-  assign mem_plan          = mem_bypass ? s5_plan : plan_slot[mem_sel];
+  assign mem_info          = mem_bypass ? s5_read_info : info_slot[mem_sel];
+  assign mem_plan          = mem_bypass ? s5_read_plan : plan_slot[mem_sel];
   assign sel_rd            = mem_bypass || want_mem_rd_slot[mem_sel];
   assign sel_dmt           = sel_rd && mem_plan.rd_dmt;
 
   assign req_valid         = mem_arb_valid || mem_bypass;
-  assign req_idx           = mem_bypass ? s5_idx : mem_sel;
-  assign req_line          = mem_bypass ? s5_line : line_slot[mem_sel];
+  assign req_idx           = mem_bypass ? s5_read_idx : mem_sel;
+  assign req_line          = mem_bypass ? s5_read_line : line_slot[mem_sel];
   assign req_qos           = mem_info.qos;
   assign req_return_nid    = sel_dmt ? mem_info.src_id : node_id;
   assign req_return_txn_id = sel_dmt ? mem_info.txn_id : TXNID_W'(req_idx);

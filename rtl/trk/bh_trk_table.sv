@@ -31,6 +31,7 @@ module bh_trk_table
     input logic [ENTRIES-1:0] bi_unblock,
     input logic               byp_valid,
     input logic [  IDX_W-1:0] byp_idx,
+    input logic [  IDX_W-1:0] byp_read_idx,
 
     // Stage 4 decision
     input logic                 s4_valid,
@@ -46,6 +47,7 @@ module bh_trk_table
     input logic                 s4_e_dirty,
     input logic                 s4_listed,
     input logic                 s4_bi_block,
+    input logic                 s4_early,
 
     // Back-invalidation allocation
     input logic                 bi_valid,
@@ -112,6 +114,8 @@ module bh_trk_table
     input logic             mem_is_rd,
     input logic             la_take,
     input logic [IDX_W-1:0] la_idx,
+    input logic             la_second_take,
+    input logic [IDX_W-1:0] la_second_idx,
     input logic             cd_take,
     input logic [IDX_W-1:0] cd_idx,
     input logic             rsp_take,
@@ -148,6 +152,8 @@ module bh_trk_table
     output logic       [ENTRIES-1:0] has_line,
     output resp_err_e                data_err     [ENTRIES],
     output logic       [  IDX_W-1:0] bi_owner     [ENTRIES],
+    output logic       [ENTRIES-1:0] blocked,
+    output logic       [ENTRIES-1:0] early,
 
     // Channel requests
     output logic [ENTRIES-1:0] want_snp,
@@ -176,8 +182,11 @@ module bh_trk_table
     flags_t clear_mask;
     flags_t flags_next;
     logic   active;
+    logic   read_active;
     logic   bi_block;
+    logic   early_read;
     logic   byp_hold;
+    logic   la_got;
 
     assign hit_s1   = s1_fire && (s1_idx == ME);
     assign hit_s4   = s4_valid && (s4_idx == ME);
@@ -185,14 +194,20 @@ module bh_trk_table
     assign hit_res  = res_valid && (res_idx == ME);
     assign hit_wd   = wd_valid && (wd_idx == ME);
     assign hit_full = full_valid && (full_idx == ME);
+    assign la_got   = (la_take && (la_idx == ME)) || (la_second_take && (la_second_idx == ME));
     assign active   = (phase[e] == PH_ACTIVE) && !bi_block && !byp_hold;
 
-    // The arbiters leave an entry alone in the cycle that the bypass offers it
+    // A read behind a back-invalidation takes its line and reads through the
+    // home at once. Everything else waits for the way.
+    assign read_active = (phase[e] == PH_ACTIVE) && (!bi_block || early_read) && !byp_hold;
+
+    // The arbiters leave an entry alone in the cycle that the bypass offers
+    // it, and a read that the bypass carries beside its back-invalidation
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         byp_hold <= 1'b0;
       end else begin
-        byp_hold <= byp_valid && (byp_idx == ME);
+        byp_hold <= byp_valid && ((byp_idx == ME) || (byp_read_idx == ME));
       end
     end
 
@@ -258,7 +273,7 @@ module bh_trk_table
           set_mask.wr_comp  = 1'b1;
         end
       end
-      if (la_take && (la_idx == ME)) begin
+      if (la_got) begin
         clear_mask.la = 1'b1;
       end
       if (cd_take && (cd_idx == ME)) begin
@@ -296,6 +311,7 @@ module bh_trk_table
         has_line[e] <= 1'b0;
         data_err[e] <= RESP_ERR_OK;
         bi_block    <= 1'b0;
+        early_read  <= 1'b0;
       end else begin
         flags[e] <= flags_next;
         if (bi_unblock[e]) begin
@@ -313,10 +329,11 @@ module bh_trk_table
           phase[e] <= PH_READY;
         end
         if (hit_s4) begin
-          phase[e] <= s4_phase;
-          bi_block <= s4_bi_block;
+          phase[e]   <= s4_phase;
+          bi_block   <= s4_bi_block;
+          early_read <= s4_early;
         end
-        if (la_take && (la_idx == ME)) begin
+        if (la_got) begin
           has_line[e] <= 1'b1;
         end
         if (hit_res && (res_err != RESP_ERR_OK)) begin
@@ -334,6 +351,7 @@ module bh_trk_table
           phase[e]    <= PH_ACTIVE;
           has_line[e] <= 1'b0;
           data_err[e] <= RESP_ERR_OK;
+          early_read  <= 1'b0;
         end
         if (hit_s1) begin
           phase[e]    <= s1_blocked ? PH_CHAIN : (s1_to_slot ? PH_LOOKUP : PH_READY);
@@ -341,9 +359,13 @@ module bh_trk_table
           has_line[e] <= 1'b0;
           data_err[e] <= RESP_ERR_OK;
           bi_block    <= 1'b0;
+          early_read  <= 1'b0;
         end
       end
     end
+
+    assign blocked[e] = bi_block;
+    assign early[e]   = early_read;
 
     // -------------------------------------------------------------------------
     // Fields
@@ -441,13 +463,14 @@ module bh_trk_table
 
     assign live[e] = (phase[e] != PH_IDLE);
     assign ready_vec[e] = (phase[e] == PH_READY);
-    assign want_la[e] = active && flags[e].la;
+    assign want_la[e] = read_active && flags[e].la;
     assign want_snp[e] = active && flags[e].snp && !flags[e].la;
-    assign want_mem_rd[e] = active && flags[e].mem_rd && !flags[e].la && !snp_busy;
+    assign want_mem_rd[e] = read_active && flags[e].mem_rd && !flags[e].la && !snp_busy;
     assign want_mem_wr[e] = active && flags[e].mem_wr && !flags[e].la && !snp_busy && !rd_busy
                          && !flags[e].wd && !alu_busy;
+    // An early read's CompData also waits for its filter write to be queued
     assign want_cd[e] = active && flags[e].cd && !flags[e].la && !snp_busy && !rd_busy
-                     && !atomic_hold;
+                     && !atomic_hold && !(early_read && flags[e].up);
     assign want_rsp[e]    = active && ((flags[e].dbid && !flags[e].la)
         || (flags[e].comp && !flags[e].dbid && !snp_busy && !atomic_hold
             && (!plan[e].comp_after_wr || (!flags[e].mem_wr && !flags[e].wr_comp && !rd_busy))));

@@ -141,7 +141,8 @@ module tb_trk_env
 
   // A line allocated in this same cycle counts
   function automatic bit line_owned(input int idx);
-    return la_owned[idx] || (dat.la_valid && dat.la_ready && (int'(dat.la_idx) == idx));
+    return la_owned[idx] || (dat.la_valid && dat.la_ready && (int'(dat.la_idx) == idx))
+        || (dat.la_second_valid && dat.la_second_ready && (int'(dat.la_second_idx) == idx));
   endfunction
 
   function automatic int txn_key(input int src, input int txn);
@@ -757,8 +758,18 @@ module tb_trk_env
 
   assign dat.la_ready = dat.la_reserved ? (free_lines > 0)
                       : dat.la_pair ? (free_lines > BI_LINES + 1) : (free_lines > BI_LINES);
+  assign dat.la_second_ready = (free_lines > BI_LINES + 1);
   assign dat.cd_ready = !cd_stall;
   assign dat.at_ready = 1'b1;
+
+  // Half the lines free, seen a cycle late as the data path registers it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dat.lines_spare <= 1'b0;
+    end else begin
+      dat.lines_spare <= (free_lines >= DATA_LINES / 2);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -786,6 +797,18 @@ module tb_trk_env
         la_owned[dat.la_idx]  = 1'b1;
         la_paired[dat.la_idx] = dat.la_pair;
         free_lines -= dat.la_pair ? 2 : 1;
+        la_count++;
+      end
+      if (dat.la_second_valid && dat.la_second_ready) begin
+        if (la_owned[dat.la_second_idx]) begin
+          fail($sformatf("second data line for entry %0d", dat.la_second_idx));
+        end
+        if (dat.la_valid && dat.la_pair) begin
+          fail("second allocation beside a pair");
+        end
+        la_owned[dat.la_second_idx]  = 1'b1;
+        la_paired[dat.la_second_idx] = 1'b0;
+        free_lines -= 1;
         la_count++;
       end
       if (dat.at_valid && dat.at_ready) begin

@@ -320,7 +320,8 @@
 
   function automatic int read_cycle(input line_t line);
     foreach (mem_reqs[i]) begin
-      if ((mem_reqs[i].line == line) && (mem_reqs[i].kind == MEM_READ_DMT)) begin
+      if ((mem_reqs[i].line == line)
+          && ((mem_reqs[i].kind == MEM_READ_DMT) || (mem_reqs[i].kind == MEM_READ_HOME))) begin
         return mem_reqs[i].cycle;
       end
     end
@@ -329,7 +330,9 @@
 
   task automatic expect_served(input int round, input int waiter, input int key, input line_t line,
                                input int way);
-    if (!txns[key].got_data || (count_mem(line, MEM_READ_DMT) != 1)) begin
+    // A waiter that takes a valid victim may read through the home
+    if (!txns[key].got_data
+        || ((count_mem(line, MEM_READ_DMT) + count_mem(line, MEM_READ_HOME)) != 1)) begin
       fail($sformatf("round %0d: waiter %0d not served after way %0d was unpinned", round, waiter,
                      way));
     end
