@@ -130,8 +130,9 @@ module bh_trk_decide
           wait_set = 1'b1;
         end
       end else if (victim_valid) begin
-        // The decision goes ahead on the victim way. Its actions stay blocked
-        // until the back-invalidation hands the way over.
+        // The decision goes ahead on the victim way. Its actions, other than
+        // an early read, stay blocked until the back-invalidation hands the
+        // way over.
         if (bi_reserved || bi_open) begin
           bi_start = 1'b1;
           unpin    = has_pin;
@@ -423,9 +424,11 @@ module bh_trk_decide
       // Home-bound reads need a data line and CompData from the buffer. A
       // read whose way is still being back-invalidated reads through the
       // home while lines are spare, because DMT data could reach the
-      // requester before the filter lists it.
+      // requester before the filter lists it. The early choice is taken from
+      // bi_select, which leaves it off the late exclusive check that only a
+      // CleanUnique needs.
       if (flags.mem_rd && (cls != CLS_ATOMIC)) begin
-        early = bi_start && (!dmt_en || lines_spare);
+        early = bi_select && (!dmt_en || lines_spare);
         if (dmt_en && !early) begin
           flags.receipt = !info.exp_comp_ack;
         end else begin
