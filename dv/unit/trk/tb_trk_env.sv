@@ -735,6 +735,8 @@ module tb_trk_env
   int free_lines;
   int la_count;
   bit cd_stall;
+  bit second_stall;
+  int spare_force = -1;
 
   typedef struct {
     int                ready_cycle;
@@ -758,7 +760,7 @@ module tb_trk_env
 
   assign dat.la_ready = dat.la_reserved ? (free_lines > 0)
                       : dat.la_pair ? (free_lines > BI_LINES + 1) : (free_lines > BI_LINES);
-  assign dat.la_second_ready = (free_lines > BI_LINES + 1);
+  assign dat.la_second_ready = !second_stall && (free_lines > BI_LINES + 1);
   assign dat.cd_ready = !cd_stall;
   assign dat.at_ready = 1'b1;
 
@@ -767,7 +769,7 @@ module tb_trk_env
     if (!rst_n) begin
       dat.lines_spare <= 1'b0;
     end else begin
-      dat.lines_spare <= (free_lines >= DATA_LINES / 2);
+      dat.lines_spare <= (spare_force >= 0) ? spare_force[0] : (free_lines >= DATA_LINES / 2);
     end
   end
 
@@ -1399,6 +1401,8 @@ module tb_trk_env
     snp_stall         = 0;
     mem_stall         = 0;
     cd_stall          = 0;
+    second_stall      = 0;
+    spare_force       = -1;
     rsp_stall         = 0;
     snp_hold          = 0;
     rxrsp.valid       = 1'b0;

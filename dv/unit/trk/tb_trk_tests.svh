@@ -1218,32 +1218,35 @@
   endfunction
 
   // Single Unique holder and a filter that lists every holder
+  task automatic check_line(input line_t line);
+    int uniques;
+    int valids;
+    int way;
+    uniques = 0;
+    valids  = 0;
+    way     = find_way(line);
+    for (int r = 0; r < NUM_RNF; r++) begin
+      cache_state_e st;
+      st = state_of(r, line);
+      if (st != CS_I) begin
+        valids++;
+        if (way < 0 || !sfm[set_of(line)][way].presence[r]) begin
+          fail($sformatf("RN %0d holds line %h in %s but the filter does not list it", r, line,
+                         st.name()));
+        end
+      end
+      if (st inside {CS_UC, CS_UCE, CS_UD, CS_UDP}) begin
+        uniques++;
+      end
+    end
+    if (uniques > 1 || (uniques == 1 && valids > 1)) begin
+      fail($sformatf("line %h has a Unique copy beside another", line));
+    end
+  endtask
+
   task automatic check_coherence(input line_t lines[POOL]);
     foreach (lines[i]) begin
-      int uniques;
-      int valids;
-      int way;
-      uniques = 0;
-      valids  = 0;
-      way     = find_way(lines[i]);
-      for (int r = 0; r < NUM_RNF; r++) begin
-        cache_state_e st;
-        st = state_of(r, lines[i]);
-        if (st != CS_I) begin
-          valids++;
-          if (way < 0 || !sfm[set_of(lines[i])][way].presence[r]) begin
-            fail($sformatf(
-                 "RN %0d holds line %h in %s but the filter does not list it", r, lines[i], st.name()
-                 ));
-          end
-        end
-        if (st inside {CS_UC, CS_UCE, CS_UD, CS_UDP}) begin
-          uniques++;
-        end
-      end
-      if (uniques > 1 || (uniques == 1 && valids > 1)) begin
-        fail($sformatf("line %h has a Unique copy beside another", lines[i]));
-      end
+      check_line(lines[i]);
     end
   endtask
 
@@ -1877,6 +1880,1072 @@
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Early home-bound read: what each request did at the tracker's interfaces
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int                      idx;
+    int                      src;
+    line_t                   line;
+    logic [REQ_OPCODE_W-1:0] opcode;
+    bit                      excl;
+    bit                      victim;
+    line_t                   victim_line;
+    logic [NUM_RNF-1:0]      victim_presence;
+    bit                      victim_owner;
+    bit                      spare;
+    int                      bi_idx;
+    int                      beside_idx;
+    int                      bi_job_cycle;
+    int                      bi_line_cycle;
+    int                      bi_done_cycle;
+    bit                      bi_dirty;
+    int                      bi_writes;
+    int                      bi_comps;
+    int                      handover_cycle;
+    int                      up_cycle;
+    int                      lines;
+    int                      line_cycle;
+    bit                      line_second;
+    int                      reads;
+    int                      read_cycle;
+    mem_kind_e               read_kind;
+    int                      rd_done_cycle;
+    int                      cd_cycle;
+    int                      cds;
+    int                      comp_cycle;
+  } hist_t;
+
+  hist_t hist    [int];
+  int    hist_key[int];
+  int    bi_key  [int];
+  bit    hist_on;
+  int    dmt_before_write;
+  int    comp_before_write;
+  int    decide_key = -1;
+
+  function automatic bit is_read(input logic [REQ_OPCODE_W-1:0] opcode);
+    return opcode inside {REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_UNIQUE};
+  endfunction
+
+  // Every holder has answered and every write of the victim has its Comp
+  function automatic bit handed(input hist_t h);
+    return (h.bi_done_cycle >= 0) && (h.bi_comps == h.bi_writes)
+        && (!h.bi_dirty || (h.bi_writes > 0));
+  endfunction
+
+  // A miss that allocates and takes a valid victim waits for its way
+  function automatic bit needs_way(input hist_t h);
+    return h.victim && !((h.opcode == REQ_CLEAN_UNIQUE) && h.excl);
+  endfunction
+
+  function automatic int hist_of(input int idx);
+    if ((idx < TRACKERS) && hist_key.exists(idx)) begin
+      return hist_key[idx];
+    end
+    return -1;
+  endfunction
+
+  task automatic hist_reset();
+    hist.delete();
+    hist_key.delete();
+    bi_key.delete();
+    hist_on           = 1;
+    decide_key        = -1;
+    dmt_before_write  = 0;
+    comp_before_write = 0;
+  endtask
+
+  // Outputs of a cycle are checked against the inputs of earlier cycles only
+  task automatic hist_step();
+    int key;
+    int idx;
+
+    // Allocation
+    if (admit.alloc_valid && admit.alloc_ready) begin
+      hist_t h;
+      h                = '{default: 0};
+      h.idx            = int'(admit.alloc_idx);
+      h.src            = int'(admit.alloc_req.src_id);
+      h.line           = admit.alloc_req.addr[ADDR_W-1:LINE_OFFSET_W];
+      h.opcode         = admit.alloc_req.opcode;
+      h.excl           = admit.alloc_req.excl;
+      h.bi_idx         = -1;
+      h.beside_idx     = -1;
+      h.bi_job_cycle   = -1;
+      h.bi_line_cycle  = -1;
+      h.bi_done_cycle  = -1;
+      h.handover_cycle = -1;
+      h.up_cycle       = -1;
+      h.line_cycle     = -1;
+      h.read_cycle     = -1;
+      h.rd_done_cycle  = -1;
+      h.cd_cycle       = -1;
+      h.comp_cycle     = -1;
+      key              = txn_key(h.src, int'(admit.alloc_req.txn_id));
+      hist[key]        = h;
+      hist_key[h.idx]  = key;
+    end
+
+    // Back-invalidation job, matched to its miss by the victim line when first offered
+    if (snp.job_valid && (int'(snp.job_idx) >= TRACKERS)) begin
+      foreach (hist_key[i]) begin
+        key = hist_key[i];
+        if (hist[key].victim && (hist[key].bi_idx < 0) && (hist[key].victim_line == snp.job_line))
+        begin
+          hist[key].bi_idx       = int'(snp.job_idx);
+          hist[key].bi_job_cycle = cycle;
+          bi_key[int'(snp.job_idx)] = key;
+          if ((hist[key].beside_idx >= 0) && (hist[key].beside_idx != int'(snp.job_idx))) begin
+            fail($sformatf({"second line port offered to entry %0d beside the pick of entry %0d, ",
+                            "not its own back-invalidation %0d"}, hist[key].idx,
+                           hist[key].beside_idx, snp.job_idx));
+          end
+          if (snp.job_opcode != SNP_CLEAN_INVALID) begin
+            fail($sformatf("back-invalidation %0d sent %s", snp.job_idx, snp.job_opcode.name()));
+          end
+          if (snp.job_targets != hist[key].victim_presence) begin
+            fail($sformatf("back-invalidation %0d snooped %h, the victim is held by %h",
+                           snp.job_idx, snp.job_targets, hist[key].victim_presence));
+          end
+        end
+      end
+    end
+
+    // Line allocations
+    if (dat.la_valid && dat.la_ready) begin
+      idx = int'(dat.la_idx);
+      key = hist_of(idx);
+      if (key >= 0) begin
+        hist[key].lines++;
+        hist[key].line_cycle  = cycle;
+        hist[key].line_second = 0;
+      end else if (bi_key.exists(idx) && (hist[bi_key[idx]].bi_idx == idx)) begin
+        hist[bi_key[idx]].bi_line_cycle = cycle;
+      end
+    end
+    if (dat.la_second_valid) begin
+      key = hist_of(int'(dat.la_second_idx));
+      if ((key < 0) || !is_read(hist[key].opcode) || !hist[key].victim) begin
+        fail($sformatf("second line port offered to entry %0d, no read with a valid victim",
+                       dat.la_second_idx));
+      end else begin
+        // The back-invalidation's job can leave after its line, so a
+        // reserved line is matched once the job is seen
+        if (dat.la_valid && !dat.la_reserved) begin
+          fail($sformatf("second line port offered to entry %0d beside the pick of entry %0d",
+                         dat.la_second_idx, dat.la_idx));
+        end else if (dat.la_valid && (hist[key].bi_idx >= 0)
+                     && (int'(dat.la_idx) != hist[key].bi_idx)) begin
+          fail($sformatf({"second line port offered to entry %0d beside the pick of entry %0d, ",
+                          "not its own back-invalidation %0d"}, dat.la_second_idx, dat.la_idx,
+                         hist[key].bi_idx));
+        end else if (dat.la_valid) begin
+          hist[key].beside_idx = int'(dat.la_idx);
+        end
+        if (dat.la_second_ready) begin
+          hist[key].lines++;
+          hist[key].line_cycle  = cycle;
+          hist[key].line_second = 1;
+        end
+      end
+    end
+
+    // CompData
+    if (dat.cd_valid) begin
+      key = hist_of(int'(dat.cd_idx));
+      if (key >= 0) begin
+        if (needs_way(hist[key]) && !handed(hist[key])) begin
+          fail($sformatf("CompData of entry %0d before its back-invalidation handed the way over",
+                         dat.cd_idx));
+        end
+        if (needs_way(hist[key]) && (hist[key].up_cycle < 0)) begin
+          fail($sformatf("CompData of entry %0d before its filter write was taken", dat.cd_idx));
+        end
+        if (hist[key].cd_cycle < 0) begin
+          hist[key].cd_cycle = cycle;
+        end
+        if (dat.cd_ready) begin
+          hist[key].cds++;
+        end
+      end
+    end
+
+    // Filter writes of a miss's own line
+    if (sf.up_valid && sf.up_entry_valid) begin
+      foreach (hist_key[i]) begin
+        key = hist_key[i];
+        if ((hist[key].line == sf.up_line) && (hist[key].cd_cycle < 0)
+            && (hist[key].comp_cycle < 0)) begin
+          if (needs_way(hist[key]) && !handed(hist[key])) begin
+            fail($sformatf("filter write of entry %0d's line before the handover", i));
+          end
+          if (sf.up_ready && sf.up_presence[hist[key].src] && (hist[key].up_cycle < 0)) begin
+            hist[key].up_cycle = cycle;
+          end
+        end
+      end
+    end
+
+    // Memory requests
+    if (mem.req_valid && mem.req_ready) begin
+      idx = int'(mem.req_idx);
+      key = hist_of(idx);
+      if ((key >= 0) && (mem.req_kind inside {MEM_READ_DMT, MEM_READ_HOME})) begin
+        hist[key].reads++;
+        if (hist[key].read_cycle < 0) begin
+          hist[key].read_cycle = cycle;
+          hist[key].read_kind  = mem.req_kind;
+        end
+        if (needs_way(hist[key]) && (mem.req_kind == MEM_READ_DMT)) begin
+          if (!handed(hist[key])) begin
+            fail($sformatf("DMT read of entry %0d before its back-invalidation handed the way over",
+                           idx));
+          end
+          if (hist[key].up_cycle < 0) begin
+            dmt_before_write++;
+          end
+        end
+      end else if (bi_key.exists(idx) && (hist[bi_key[idx]].bi_idx == idx)) begin
+        hist[bi_key[idx]].bi_writes++;
+      end
+    end
+
+    // Comp of a dataless miss
+    if (txrsp.valid && txrsp.ready && (txrsp.flit.opcode == RSP_COMP)) begin
+      key = txn_key(int'(txrsp.flit.tgt_id), int'(txrsp.flit.txn_id));
+      if (hist.exists(key) && (hist[key].comp_cycle < 0)) begin
+        hist[key].comp_cycle = cycle;
+        if (needs_way(hist[key]) && !handed(hist[key])) begin
+          fail($sformatf("Comp of entry %0d before its back-invalidation handed the way over",
+                         hist[key].idx));
+        end
+        if (needs_way(hist[key]) && (hist[key].up_cycle < 0)) begin
+          comp_before_write++;
+        end
+      end
+    end
+
+    // Inputs of this cycle. The decision follows the lookup result by a cycle.
+    if (decide_key >= 0) begin
+      hist[decide_key].spare = dat.lines_spare;
+      decide_key = -1;
+    end
+    if (sf.rs_valid) begin
+      key = hist_of(int'(sf.rs_idx));
+      if ((key >= 0) && (hist[key].bi_idx < 0)) begin
+        hist[key].victim          = sf.rs_alloc_ok && !sf.rs_hit && sf.rs_victim_valid;
+        hist[key].victim_line     = sf.rs_victim_line;
+        hist[key].victim_presence = sf.rs_victim_presence;
+        hist[key].victim_owner    = sf.rs_victim_owner_valid;
+        decide_key                = key;
+      end
+    end
+    if (snp.done_valid && bi_key.exists(int'(snp.done_idx))) begin
+      key = bi_key[int'(snp.done_idx)];
+      if (hist[key].bi_idx == int'(snp.done_idx)) begin
+        hist[key].bi_done_cycle = cycle;
+        hist[key].bi_dirty      = snp.done_dirty;
+      end
+    end
+    if (mem.wr_comp_valid && bi_key.exists(int'(mem.wr_comp_idx))) begin
+      key = bi_key[int'(mem.wr_comp_idx)];
+      if (hist[key].bi_idx == int'(mem.wr_comp_idx)) begin
+        hist[key].bi_comps++;
+      end
+    end
+    if (mem.rd_done_valid) begin
+      key = hist_of(int'(mem.rd_done_idx));
+      if (key >= 0) begin
+        hist[key].rd_done_cycle = cycle;
+      end
+    end
+    foreach (hist_key[i]) begin
+      key = hist_key[i];
+      if (hist[key].victim && (hist[key].handover_cycle < 0) && handed(hist[key])) begin
+        hist[key].handover_cycle = cycle;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && hist_on) begin
+      hist_step();
+    end
+  end
+
+  // A read sent before the way was handed over
+  function automatic bit early_read(input int key);
+    return needs_way(hist[key]) && (hist[key].reads > 0) && (hist[key].read_kind == MEM_READ_HOME)
+        && ((hist[key].handover_cycle < 0) || (hist[key].read_cycle <= hist[key].handover_cycle));
+  endfunction
+
+  // One read, one line for a home-bound read, and one CompData from it
+  task automatic expect_one_read(input string what, input int key);
+    hist_t h;
+    h = hist[key];
+    if (h.reads != 1) begin
+      fail($sformatf("%s: %0d memory reads, expected 1", what, h.reads));
+      return;
+    end
+    if (h.read_kind == MEM_READ_HOME) begin
+      if ((h.lines != 1) || (h.cds != 1)) begin
+        fail($sformatf("%s: home-bound read with %0d lines and %0d CompData", what, h.lines,
+                       h.cds));
+      end
+    end else if ((h.lines != 0) || (h.cds != 0)) begin
+      fail($sformatf("%s: DMT read with %0d lines and %0d CompData from the home", what, h.lines,
+                     h.cds));
+    end
+    if (!txns[key].got_data) begin
+      fail($sformatf("%s: no CompData reached the requester", what));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Full sets with a chosen victim in way 0
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    VICTIM_SHARED,
+    VICTIM_SHARED_PAIR,
+    VICTIM_CLEAN_OWNER,
+    VICTIM_DIRTY_OWNER,
+    VICTIM_SHARED_DIRTY,
+    VICTIM_PARTIAL
+  } victim_kind_e;
+
+  // Holders are RN-Fs 0 to 3, so requesters from 4 up find the line in I
+  task automatic place_victim(input line_t line, input victim_kind_e kind, input int holder);
+    int other;
+    other = (holder + 1) % 4;
+    case (kind)
+      VICTIM_SHARED: begin
+        cache[holder][line] = CS_SC;
+        sf_preload(line, NUM_RNF'(1) << holder, 0, 0, 0);
+      end
+      VICTIM_SHARED_PAIR: begin
+        cache[holder][line] = CS_SC;
+        cache[other][line]  = CS_SC;
+        sf_preload(line, (NUM_RNF'(1) << holder) | (NUM_RNF'(1) << other), 0, 0, 0);
+      end
+      VICTIM_CLEAN_OWNER: begin
+        cache[holder][line] = CS_UC;
+        sf_preload(line, NUM_RNF'(1) << holder, 1, holder, 0);
+      end
+      VICTIM_DIRTY_OWNER: begin
+        cache[holder][line] = CS_UD;
+        sf_preload(line, NUM_RNF'(1) << holder, 1, holder, 1);
+      end
+      VICTIM_SHARED_DIRTY: begin
+        cache[holder][line] = CS_SD;
+        cache[other][line]  = CS_SC;
+        sf_preload(line, (NUM_RNF'(1) << holder) | (NUM_RNF'(1) << other), 1, holder, 1);
+      end
+      default: begin
+        cache[holder][line] = CS_UDP;
+        sf_preload(line, NUM_RNF'(1) << holder, 1, holder, 1);
+      end
+    endcase
+  endtask
+
+  task automatic fill_set(input int set, input victim_kind_e kind);
+    for (int w = 0; w < SF_WAYS; w++) begin
+      place_victim(line_in_set(set, w), (w == 0) ? kind : VICTIM_SHARED, (set + w) % 4);
+    end
+  endtask
+
+  function automatic bit owner_kind(input victim_kind_e kind);
+    return !(kind inside {VICTIM_SHARED, VICTIM_SHARED_PAIR});
+  endfunction
+
+  function automatic string op_name(input logic [REQ_OPCODE_W-1:0] opcode);
+    req_opcode_e op;
+    op = req_opcode_e'(opcode);
+    return op.name();
+  endfunction
+
+  // Victim gone from every cache and from the filter, and written if dirty
+  task automatic expect_victim_gone(input string what, input line_t victim,
+                                    input victim_kind_e kind);
+    for (int r = 0; r < NUM_RNF; r++) begin
+      if (state_of(r, victim) != CS_I) begin
+        fail($sformatf("%s: RN %0d still holds the victim in %s", what, r,
+                       state_of(r, victim).name()));
+      end
+    end
+    expect_filter(victim, 0);
+    if ((count_mem(victim, MEM_WRITE_FULL) + count_mem(victim, MEM_WRITE_PTL))
+        != ((kind inside {VICTIM_DIRTY_OWNER, VICTIM_SHARED_DIRTY, VICTIM_PARTIAL}) ? 1 : 0)) begin
+      fail($sformatf("%s: victim written %0d times", what,
+                     count_mem(victim, MEM_WRITE_FULL) + count_mem(victim, MEM_WRITE_PTL)));
+    end
+    if ((kind == VICTIM_PARTIAL) && (count_mem(victim, MEM_WRITE_PTL) != 1)) begin
+      fail($sformatf("%s: partial victim not written with WriteNoSnpPtl", what));
+    end
+  endtask
+
+  // Requester now sole owner of the new line
+  task automatic expect_owner(input string what, input int key, input bit dirty = 0);
+    int src;
+    src = txns[key].src;
+    expect_state(src, txns[key].line, (txns[key].opcode == REQ_MAKE_UNIQUE) ? CS_UD
+                 : (txns[key].opcode == REQ_CLEAN_UNIQUE) ? CS_UCE : CS_UC);
+    expect_filter(txns[key].line, 1, NUM_RNF'(1) << src, 1, src, dirty);
+  endtask
+
+  // Delay of the DMT read of a miss into an invalid way, from its allocation
+  task automatic reference_delay(output int delay);
+    int k;
+    send(5, REQ_READ_SHARED, LINE_C, k);
+    wait_quiet();
+    delay = hist[k].read_cycle - txns[k].alloc_cycle;
+    if ((hist[k].reads != 1) || (hist[k].read_kind != MEM_READ_DMT)) begin
+      fail("invalid-way miss did not send one DMT read");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Idle miss into a full set: line, read and snoop all in the decision's cycle
+  // ---------------------------------------------------------------------------
+  task automatic test_early_idle();
+    logic [REQ_OPCODE_W-1:0] ops  [3] = '{REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_UNIQUE};
+    victim_kind_e            kinds[4] = '{
+        VICTIM_CLEAN_OWNER, VICTIM_SHARED_PAIR, VICTIM_DIRTY_OWNER, VICTIM_SHARED
+    };
+    int                      delay;
+    int                      set;
+    reset_dut();
+    hist_reset();
+    reference_delay(delay);
+    $display("early_idle: invalid-way miss sends its DMT read %0d cycles after allocation", delay);
+
+    set = 4;
+    foreach (ops[o]) begin
+      foreach (kinds[v]) begin
+        int    k;
+        int    due;
+        line_t fresh;
+        line_t victim;
+        hist_t h;
+        string what;
+        set++;
+        fill_set(set, kinds[v]);
+        victim = line_in_set(set, 0);
+        fresh  = line_in_set(set, 40);
+        what   = $sformatf("%s over %s", op_name(ops[o]), kinds[v].name());
+        send(4 + (set % 4), ops[o], fresh, k);
+        wait_quiet();
+        h   = hist[k];
+        due = txns[k].alloc_cycle + delay;
+        if (!h.victim || (h.bi_idx < TRACKERS) || (h.victim_line != victim)) begin
+          fail($sformatf("%s: no back-invalidation of the way 0 victim", what));
+          continue;
+        end
+        if (h.bi_job_cycle != due) begin
+          fail($sformatf("%s: SnpCleanInvalid job %0d cycles after allocation, expected %0d", what,
+                         h.bi_job_cycle - txns[k].alloc_cycle, delay));
+        end
+        if (owner_kind(kinds[v]) && (h.bi_line_cycle != due)) begin
+          fail($sformatf("%s: back-invalidation line %0d cycles after allocation, expected %0d",
+                         what, h.bi_line_cycle - txns[k].alloc_cycle, delay));
+        end
+        if (!owner_kind(kinds[v]) && (h.bi_line_cycle >= 0)) begin
+          fail($sformatf("%s: back-invalidation of a victim without owner took a line", what));
+        end
+        if (!h.line_second || (h.lines != 1) || (h.line_cycle != due)) begin
+          fail($sformatf("%s: own line on the %s port at +%0d, expected the second port at +%0d",
+                         what, h.line_second ? "second" : "usual",
+                         h.line_cycle - txns[k].alloc_cycle, delay));
+        end
+        if ((h.reads != 1) || (h.read_kind != MEM_READ_HOME) || (h.read_cycle != due)) begin
+          fail($sformatf("%s: %0d reads, first %s at +%0d, expected MEM_READ_HOME at +%0d", what,
+                         h.reads, h.read_kind.name(), h.read_cycle - txns[k].alloc_cycle, delay));
+        end
+        expect_one_read(what, k);
+        expect_data(k, RESP_UC);
+        expect_owner(what, k);
+        expect_victim_gone(what, victim, kinds[v]);
+        $display({"early_idle: %s, job +%0d, BI line %s, own line +%0d, home read +%0d, ",
+                  "handover +%0d, CompData +%0d"}, what, h.bi_job_cycle - txns[k].alloc_cycle,
+                 (h.bi_line_cycle >= 0) ? $sformatf("+%0d", h.bi_line_cycle - txns[k].alloc_cycle)
+                 : "none", h.line_cycle - txns[k].alloc_cycle, h.read_cycle - txns[k].alloc_cycle,
+                 h.handover_cycle - txns[k].alloc_cycle, h.cd_cycle - txns[k].alloc_cycle);
+      end
+    end
+    if (errs_logged != 0) begin
+      fail("error logged");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Read data in long before the handover: CompData waits for the way
+  // ---------------------------------------------------------------------------
+  task automatic test_early_hold();
+    victim_kind_e            kinds[3] = '{VICTIM_DIRTY_OWNER, VICTIM_PARTIAL, VICTIM_SHARED_DIRTY};
+    logic [REQ_OPCODE_W-1:0] ops  [3] = '{REQ_READ_UNIQUE, REQ_READ_SHARED, REQ_READ_CLEAN};
+    foreach (kinds[v]) begin
+      int    k;
+      int    set;
+      int    start;
+      line_t fresh;
+      line_t victim;
+      hist_t h;
+      string what;
+      bit    flag;
+      reset_dut();
+      hist_reset();
+      set    = 20 + v;
+      victim = line_in_set(set, 0);
+      fresh  = line_in_set(set, 40);
+      what   = $sformatf("%s over %s", op_name(ops[v]), kinds[v].name());
+      fill_set(set, kinds[v]);
+
+      // Read data returns while the summary is held
+      snp_hold = 1;
+      send(6, ops[v], fresh, k, 0, 1);
+      start = cycle;
+      while ((hist[k].rd_done_cycle < 0) && (cycle - start < 200)) begin
+        @(posedge clk);
+      end
+      if (hist[k].rd_done_cycle < 0) begin
+        fail($sformatf("%s: home-bound read data never returned", what));
+      end
+      repeat (80) @(posedge clk);
+      if ((hist[k].cd_cycle >= 0) || (hist[k].up_cycle >= 0) || txns[k].got_data) begin
+        fail($sformatf("%s: CompData or filter write while the snoop summary is held", what));
+      end
+
+      // Summary in, the victim's write Comp held back
+      mem_latency = 60;
+      @(negedge clk);
+      snp_hold = 0;
+      start = cycle;
+      while ((hist[k].bi_writes == 0) && (cycle - start < 200)) begin
+        @(posedge clk);
+      end
+      if (hist[k].bi_writes == 0) begin
+        fail($sformatf("%s: dirty victim not written", what));
+      end
+      @(negedge clk);
+      up_stall = 1;
+      while ((hist[k].bi_comps == 0) && (cycle - start < 400)) begin
+        @(posedge clk);
+      end
+      if ((hist[k].cd_cycle >= 0) || txns[k].got_data) begin
+        fail($sformatf("%s: CompData before the victim's write Comp", what));
+      end
+
+      // Way handed over, the filter write held back
+      repeat (40) @(posedge clk);
+      if ((hist[k].cd_cycle >= 0) || txns[k].got_data) begin
+        fail($sformatf("%s: CompData while its filter write is held", what));
+      end
+      @(negedge clk);
+      up_stall = 0;
+      start = cycle;
+      while (!txns[k].got_data && (cycle - start < 200)) begin
+        @(posedge clk);
+      end
+
+      // CompAck held: the entry stays
+      repeat (40) @(posedge clk);
+      if (!dut.live[txns[k].idx]) begin
+        fail($sformatf("%s: entry completed before its CompAck", what));
+      end
+      txns[k].hold_ack = 0;
+      wait_quiet();
+      mem_latency = 10;
+
+      h = hist[k];
+      expect_one_read(what, k);
+      if (!early_read(k)) begin
+        fail($sformatf("%s: the read was not sent before the handover", what));
+      end
+      expect_data(k, RESP_UC);
+      expect_owner(what, k);
+      expect_victim_gone(what, victim, kinds[v]);
+      if (!h.line_second || (h.cd_cycle <= h.up_cycle) || (h.up_cycle <= h.handover_cycle)) begin
+        fail($sformatf("%s: order of handover %0d, filter write %0d and CompData %0d", what,
+                       h.handover_cycle, h.up_cycle, h.cd_cycle));
+      end
+      $display({"early_hold: %s, read data +%0d, summary +%0d, write Comp +%0d, ",
+                "filter write +%0d, CompData +%0d"}, what, h.rd_done_cycle - txns[k].alloc_cycle,
+               h.bi_done_cycle - txns[k].alloc_cycle, h.handover_cycle - txns[k].alloc_cycle,
+               h.up_cycle - txns[k].alloc_cycle, h.cd_cycle - txns[k].alloc_cycle);
+      if (errs_logged != 0) begin
+        fail($sformatf("%s: error logged", what));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Spare-line flag: with DMT on, only a read decided while it is high goes early
+  // ---------------------------------------------------------------------------
+  // One miss over a clean owner, answered after 30 cycles
+  task automatic spare_case(input string what, input int set, input int delay, input bit early);
+    int    k;
+    hist_t h;
+    fill_set(set, VICTIM_CLEAN_OWNER);
+    snp_latency = 30;
+    send(4 + (set % 4), REQ_READ_SHARED, line_in_set(set, 40), k);
+    wait_quiet();
+    snp_latency = 6;
+    h = hist[k];
+    expect_one_read(what, k);
+    expect_data(k, RESP_UC);
+    expect_owner(what, k);
+    expect_victim_gone(what, line_in_set(set, 0), VICTIM_CLEAN_OWNER);
+    if (early) begin
+      if ((h.read_kind != MEM_READ_HOME) || (h.read_cycle != txns[k].alloc_cycle + delay)
+          || !h.line_second) begin
+        fail($sformatf("%s: %s %0d cycles after allocation, expected MEM_READ_HOME at %0d", what,
+                       h.read_kind.name(), h.read_cycle - txns[k].alloc_cycle, delay));
+      end
+    end else begin
+      if ((h.read_kind != MEM_READ_DMT) || (h.read_cycle <= h.handover_cycle) || (h.lines != 0))
+      begin
+        fail($sformatf("%s: %s at +%0d with %0d lines, handover at +%0d, expected DMT after it",
+                       what, h.read_kind.name(), h.read_cycle - txns[k].alloc_cycle, h.lines,
+                       h.handover_cycle - txns[k].alloc_cycle));
+      end
+    end
+    $display("early_spare: %s, %s +%0d, handover +%0d", what, h.read_kind.name(),
+             h.read_cycle - txns[k].alloc_cycle, h.handover_cycle - txns[k].alloc_cycle);
+  endtask
+
+  // Misses over shared victims with every summary held, so each early read
+  // keeps its line. The flag stays high while half the lines are free.
+  task automatic spare_fill();
+    localparam int MISSES = DATA_LINES / 2 + 4;
+    int keys[MISSES];
+    int early_count;
+    int expected;
+    expected = DATA_LINES - DATA_LINES / 2 + 1;
+    snp_hold = 1;
+    for (int i = 0; i < MISSES; i++) begin
+      fill_set(40 + i, VICTIM_SHARED);
+      send(4 + (i % 4), REQ_READ_SHARED, line_in_set(40 + i, 40), keys[i]);
+      repeat (6) @(posedge clk);
+    end
+    repeat (60) @(posedge clk);
+    early_count = 0;
+    for (int i = 0; i < MISSES; i++) begin
+      if (hist[keys[i]].reads != 0) begin
+        early_count++;
+        if ((i >= expected) || (hist[keys[i]].read_kind != MEM_READ_HOME)) begin
+          fail($sformatf("spare fill: miss %0d read memory with %0d lines in use", i,
+                         DATA_LINES - free_lines));
+        end
+      end else if (i < expected) begin
+        fail($sformatf("spare fill: miss %0d did not read early with %0d lines free", i,
+                       DATA_LINES - i));
+      end
+    end
+    @(negedge clk);
+    snp_hold = 0;
+    wait_quiet();
+    for (int i = 0; i < MISSES; i++) begin
+      string what;
+      what = $sformatf("spare fill miss %0d", i);
+      expect_one_read(what, keys[i]);
+      expect_data(keys[i], RESP_UC);
+      if ((i >= expected) && ((hist[keys[i]].read_kind != MEM_READ_DMT)
+                              || (hist[keys[i]].read_cycle <= hist[keys[i]].handover_cycle))) begin
+        fail($sformatf("%s: expected a DMT read after the handover", what));
+      end
+    end
+    $display("early_spare: %0d misses with summaries held, %0d read early, expected %0d",
+             MISSES, early_count, expected);
+  endtask
+
+  task automatic test_early_spare();
+    int delay;
+    reset_dut(1, 0);
+    hist_reset();
+    reference_delay(delay);
+    spare_force = 0;
+    spare_case("DMT on, flag low", 5, delay, 0);
+    spare_force = 1;
+    spare_case("DMT on, flag high", 6, delay, 1);
+    spare_force = -1;
+    spare_case("DMT on, flag from lines", 7, delay, 1);
+
+    reset_dut(0, 0);
+    hist_reset();
+    spare_force = 0;
+    spare_case("DMT off, flag low", 8, delay, 1);
+    spare_force = 1;
+    spare_case("DMT off, flag high", 9, delay, 1);
+    spare_force = -1;
+
+    // Holding more misses than the lines allow needs more entries than the
+    // reduced size has
+    if ((TRACKERS >= DATA_LINES) && (BI_ENTRIES >= DATA_LINES / 2 + 4)) begin
+      reset_dut(1, 0);
+      hist_reset();
+      spare_fill();
+    end
+    if (errs_logged != 0) begin
+      fail("error logged");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Second line port refused or not offered: one line and one read, later
+  // ---------------------------------------------------------------------------
+  task automatic expect_late_line(input string what, input int key, input int delay);
+    hist_t h;
+    h = hist[key];
+    expect_one_read(what, key);
+    if ((h.lines != 1) || h.line_second || (h.line_cycle <= txns[key].alloc_cycle + delay)) begin
+      fail($sformatf("%s: %0d lines, last on the %s port at +%0d", what, h.lines,
+                     h.line_second ? "second" : "usual", h.line_cycle - txns[key].alloc_cycle));
+    end
+    if ((h.read_kind != MEM_READ_HOME) || (h.read_cycle < h.line_cycle)) begin
+      fail($sformatf("%s: %s at %0d, its line at %0d", what, h.read_kind.name(),
+                     h.read_cycle - txns[key].alloc_cycle, h.line_cycle - txns[key].alloc_cycle));
+    end
+  endtask
+
+  task automatic give_lines(input int count);
+    @(negedge clk);
+    free_lines += count;
+  endtask
+
+  task automatic take_lines(input int count);
+    @(negedge clk);
+    free_lines -= count;
+  endtask
+
+  task automatic test_early_second();
+    victim_kind_e kinds[2] = '{VICTIM_CLEAN_OWNER, VICTIM_SHARED_PAIR};
+    int           delay;
+    int           met;
+
+    // Second port held not ready, summaries held: the line and the read
+    // still come before the handover
+    reset_dut(1, 0);
+    hist_reset();
+    reference_delay(delay);
+    foreach (kinds[v]) begin
+      int    k;
+      string what;
+      what = $sformatf("second port stalled, %s", kinds[v].name());
+      fill_set(10 + v, kinds[v]);
+      second_stall = 1;
+      snp_hold     = 1;
+      send(5, REQ_READ_SHARED, line_in_set(10 + v, 40), k);
+      repeat (100) @(posedge clk);
+      if ((hist[k].lines != 1) || (hist[k].reads != 1)) begin
+        fail($sformatf("%s: %0d lines and %0d reads while the summary is held", what,
+                       hist[k].lines, hist[k].reads));
+      end
+      @(negedge clk);
+      snp_hold = 0;
+      wait_quiet();
+      @(negedge clk);
+      second_stall = 0;
+      expect_late_line(what, k, delay);
+      if (!early_read(k)) begin
+        fail($sformatf("%s: read not sent before the handover", what));
+      end
+      expect_data(k, RESP_UC);
+      expect_owner(what, k);
+      $display("early_second: %s, line +%0d, read +%0d, handover +%0d", what,
+               hist[k].line_cycle - txns[k].alloc_cycle, hist[k].read_cycle - txns[k].alloc_cycle,
+               hist[k].handover_cycle - txns[k].alloc_cycle);
+    end
+
+    // Out of lines with other entries waiting on the usual port
+    reset_dut(0, 0);
+    hist_reset();
+    begin
+      int keys[5];
+      string names[5] = '{"ReadNoSnp", "owner-victim miss", "WriteBackFull", "shared-victim miss",
+                          "invalid-way miss"};
+      take_lines(DATA_LINES - BI_LINES);
+      fill_set(12, VICTIM_CLEAN_OWNER);
+      fill_set(13, VICTIM_SHARED_PAIR);
+      cache[7][LINE_B] = CS_UD;
+      sf_preload(LINE_B, NUM_RNF'(1) << 7, 1, 7, 1);
+      send(6, REQ_READ_NO_SNP, LINE_A, keys[0], 0, 0, 0);
+      send(5, REQ_READ_SHARED, line_in_set(12, 40), keys[1]);
+      send(7, REQ_WRITE_BACK_FULL, LINE_B, keys[2]);
+      send(4, REQ_READ_UNIQUE, line_in_set(13, 40), keys[3]);
+      send(6, REQ_READ_CLEAN, LINE_C, keys[4]);
+      repeat (80) @(posedge clk);
+      foreach (keys[i]) begin
+        if ((hist[keys[i]].lines != 0) || (hist[keys[i]].reads != 0)) begin
+          fail($sformatf("%s: line or read with no line free", names[i]));
+        end
+      end
+      for (int n = 0; n < DATA_LINES - BI_LINES; n++) begin
+        give_lines(1);
+        repeat (3) @(posedge clk);
+      end
+      wait_quiet();
+      foreach (keys[i]) begin
+        if (keys[i] == keys[2]) begin
+          if ((hist[keys[i]].lines != 1) || !txns[keys[i]].got_dbid) begin
+            fail($sformatf("%s: %0d lines", names[i], hist[keys[i]].lines));
+          end
+        end else begin
+          expect_one_read(names[i], keys[i]);
+          if ((hist[keys[i]].lines != 1) || hist[keys[i]].line_second) begin
+            fail($sformatf("%s: line not taken once on the usual port", names[i]));
+          end
+        end
+      end
+      expect_data(keys[1], RESP_UC);
+      expect_data(keys[3], RESP_UC);
+      expect_data(keys[4], RESP_UC);
+    end
+
+    // A pick of the usual port transfers in the decision cycle of a miss
+    met = 0;
+    for (int offset = -3; offset <= 3; offset++) begin
+      int    kx;
+      int    km;
+      string what;
+      reset_dut(0, 0);
+      hist_reset();
+      what = $sformatf("pick at offset %0d", offset);
+      take_lines(DATA_LINES - BI_LINES);
+      fill_set(14, VICTIM_SHARED_PAIR);
+      send(6, REQ_READ_NO_SNP, LINE_A, kx, 0, 0, 0);
+      repeat (20) @(posedge clk);
+      send(5, REQ_READ_SHARED, line_in_set(14, 40), km);
+      while (cycle < txns[km].alloc_cycle + delay + offset) begin
+        @(posedge clk);
+      end
+      give_lines(DATA_LINES - BI_LINES);
+      wait_quiet();
+      expect_one_read({what, ", ReadNoSnp"}, kx);
+      expect_one_read({what, ", miss"}, km);
+      expect_data(km, RESP_UC);
+      if (hist[kx].line_cycle == txns[km].alloc_cycle + delay) begin
+        met++;
+        expect_late_line({what, ", miss"}, km, delay);
+      end
+      $display("early_second: %s, ReadNoSnp line +%0d, miss line +%0d on the %s port, read +%0d",
+               what, hist[kx].line_cycle - txns[km].alloc_cycle,
+               hist[km].line_cycle - txns[km].alloc_cycle,
+               hist[km].line_second ? "second" : "usual",
+               hist[km].read_cycle - txns[km].alloc_cycle);
+    end
+    if (met == 0) begin
+      fail("no pick of the usual port met the decision of a miss");
+    end
+    if (errs_logged != 0) begin
+      fail("error logged");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Errors on the early read, and dataless misses over a valid victim
+  // ---------------------------------------------------------------------------
+  task automatic test_early_errors();
+    logic [REQ_OPCODE_W-1:0] reads [2] = '{REQ_READ_UNIQUE, REQ_READ_CLEAN};
+    resp_err_e               errs  [2] = '{RESP_ERR_NDERR, RESP_ERR_DERR};
+    logic [REQ_OPCODE_W-1:0] uniques[2] = '{REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
+    victim_kind_e            kinds [2] = '{VICTIM_CLEAN_OWNER, VICTIM_DIRTY_OWNER};
+    int                      set;
+    reset_dut();
+    hist_reset();
+    set = 20;
+
+    // Read data with an error, back well before the handover
+    foreach (reads[o]) begin
+      foreach (errs[e]) begin
+        int    k;
+        string what;
+        set++;
+        what = $sformatf("%s, %s, %s", op_name(reads[o]), errs[e].name(), kinds[e].name());
+        fill_set(set, kinds[e]);
+        rd_done_err = errs[e];
+        snp_latency = 40;
+        send(4 + (set % 4), reads[o], line_in_set(set, 40), k);
+        wait_quiet();
+        rd_done_err = RESP_ERR_OK;
+        snp_latency = 6;
+        expect_one_read(what, k);
+        if (!early_read(k) || (hist[k].rd_done_cycle >= hist[k].handover_cycle)) begin
+          fail($sformatf("%s: read not early, or its data not back before the handover", what));
+        end
+        expect_data(k, RESP_UC, errs[e]);
+        expect_owner(what, k);
+        expect_victim_gone(what, line_in_set(set, 0), kinds[e]);
+      end
+    end
+
+    // CleanUnique and MakeUnique: no memory read, Comp after the handover
+    foreach (uniques[o]) begin
+      foreach (kinds[v]) begin
+        int    k;
+        line_t fresh;
+        string what;
+        set++;
+        what  = $sformatf("%s over %s", op_name(uniques[o]), kinds[v].name());
+        fresh = line_in_set(set, 40);
+        fill_set(set, kinds[v]);
+        snp_hold = 1;
+        send(4 + (set % 4), uniques[o], fresh, k);
+        repeat (60) @(posedge clk);
+        if (txns[k].got_comp || (hist[k].up_cycle >= 0)) begin
+          fail($sformatf("%s: Comp or filter write while the summary is held", what));
+        end
+        @(negedge clk);
+        snp_hold = 0;
+        wait_quiet();
+        if ((hist[k].reads != 0) || (hist[k].lines != 0)
+            || (count_mem(fresh, MEM_READ_HOME) + count_mem(fresh, MEM_READ_DMT) != 0)) begin
+          fail($sformatf("%s: %0d memory reads and %0d lines", what, hist[k].reads, hist[k].lines));
+        end
+        if (!needs_way(hist[k]) || (hist[k].comp_cycle <= hist[k].handover_cycle)) begin
+          fail($sformatf("%s: Comp at %0d, handover at %0d", what, hist[k].comp_cycle,
+                         hist[k].handover_cycle));
+        end
+        expect_comp(k, RESP_UC);
+        expect_owner(what, k, uniques[o] == REQ_MAKE_UNIQUE);
+        expect_victim_gone(what, line_in_set(set, 0), kinds[v]);
+      end
+    end
+    if (errs_logged != 0) begin
+      fail("error logged");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random misses into full sets with mixed victims
+  // ---------------------------------------------------------------------------
+  task automatic test_early_random(input int count);
+    localparam int SETS = 24;
+    int    dmt;
+    int    keys    [$];
+    line_t touched [$];
+    int    early_count;
+    int    late_home;
+    int    dmt_reads;
+    int    victim_reads;
+    int    dataless;
+    int    second_lines;
+    if (!$value$plusargs("DMT=%d", dmt)) begin
+      dmt = 1;
+    end
+    reset_dut(dmt[0], 0);
+    hist_reset();
+    random_latency = 1;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < SF_WAYS; w++) begin
+        victim_kind_e kind;
+        kind = victim_kind_e'($urandom_range(0, 5));
+        place_victim(line_in_set(s, w), kind, $urandom_range(0, 3));
+        touched.push_back(line_in_set(s, w));
+      end
+    end
+    fork
+      begin
+        repeat (count * 6) begin
+          @(negedge clk);
+          up_stall     = ($urandom_range(0, 5) == 0);
+          snp_stall    = ($urandom_range(0, 5) == 0);
+          mem_stall    = ($urandom_range(0, 5) == 0);
+          cd_stall     = ($urandom_range(0, 5) == 0);
+          second_stall = ($urandom_range(0, 3) == 0);
+        end
+        up_stall     = 0;
+        snp_stall    = 0;
+        mem_stall    = 0;
+        cd_stall     = 0;
+        second_stall = 0;
+      end
+      begin
+        for (int i = 0; i < count; i++) begin
+          int                      k;
+          int                      pick;
+          line_t                   l;
+          logic [REQ_OPCODE_W-1:0] op;
+          while ((accepted - released) >= TRACKERS - 2) begin
+            @(posedge clk);
+          end
+          l    = line_in_set($urandom_range(0, SETS - 1), 100 + i);
+          pick = $urandom_range(0, 9);
+          case (pick)
+            0, 1, 2: op = REQ_READ_SHARED;
+            3, 4:    op = REQ_READ_CLEAN;
+            5, 6:    op = REQ_READ_UNIQUE;
+            7:       op = REQ_CLEAN_UNIQUE;
+            8:       op = REQ_MAKE_UNIQUE;
+            default: op = REQ_READ_SHARED;
+          endcase
+          send($urandom_range(4, NUM_RNF - 1), op, l, k);
+          keys.push_back(k);
+          touched.push_back(l);
+          repeat ($urandom_range(0, 2)) @(posedge clk);
+        end
+      end
+    join
+    wait_quiet(40000);
+
+    early_count  = 0;
+    late_home    = 0;
+    dmt_reads    = 0;
+    victim_reads = 0;
+    dataless     = 0;
+    second_lines = 0;
+    foreach (keys[i]) begin
+      string what;
+      hist_t h;
+      h    = hist[keys[i]];
+      what = $sformatf("%s %0d to line %h", op_name(h.opcode), i, h.line);
+      if (is_read(h.opcode)) begin
+        expect_one_read(what, keys[i]);
+        if (needs_way(h)) begin
+          victim_reads++;
+          if (early_read(keys[i])) begin
+            early_count++;
+          end else if (h.read_kind == MEM_READ_HOME) begin
+            late_home++;
+          end
+        end
+        if (h.read_kind == MEM_READ_DMT) begin
+          dmt_reads++;
+        end
+        if (h.line_second) begin
+          second_lines++;
+        end
+        if (!dmt[0] && (h.read_kind != MEM_READ_HOME)) begin
+          fail($sformatf("%s: DMT read with DMT off", what));
+        end
+        if (dmt[0] && needs_way(h) && (h.spare != (h.read_kind == MEM_READ_HOME))) begin
+          fail($sformatf("%s: %s with the spare-line flag %0d at the decision", what,
+                         h.read_kind.name(), h.spare));
+        end
+      end else begin
+        dataless++;
+        if ((h.reads != 0) || (h.lines != 0) || !txns[keys[i]].got_comp) begin
+          fail($sformatf("%s: %0d reads, %0d lines, Comp %0d", what, h.reads, h.lines,
+                         txns[keys[i]].got_comp));
+        end
+      end
+    end
+    foreach (touched[i]) begin
+      check_line(touched[i]);
+    end
+    if (free_lines != DATA_LINES) begin
+      fail($sformatf("%0d data lines not freed", DATA_LINES - free_lines));
+    end
+    $display({"early_random: %0d requests (%0d dataless), %0d reads over a valid victim, ",
+              "%0d early, %0d home-bound after the handover, %0d DMT reads, ",
+              "%0d lines on the second port"}, keys.size(), dataless, victim_reads, early_count,
+             late_home, dmt_reads, second_lines);
+    $display({"early_random: %0d DMT reads and %0d Comps of misses over a valid victim left ",
+              "before their filter write was taken"}, dmt_before_write, comp_before_write);
+    if ((victim_reads == 0) || (early_count == 0)) begin
+      fail("no read over a valid victim went early");
+    end
+  endtask
+
   // ===========================================================================
   // Test selection
   // ===========================================================================
@@ -1922,6 +2991,12 @@
       "ack_summary":  test_ack_summary();
       "bi_queue":     test_bi_queue();
       "excl_miss":    test_excl_miss();
+      "early_idle":   test_early_idle();
+      "early_hold":   test_early_hold();
+      "early_spare":  test_early_spare();
+      "early_second": test_early_second();
+      "early_errors": test_early_errors();
+      "early_random": test_early_random(count);
       default: begin
         test_rs_miss();
         test_ru_sharers();
