@@ -103,6 +103,7 @@ type
     listed   : boolean;
     has_data : boolean;
     fresh    : boolean;
+    early    : boolean;
     was_dirty: boolean;
     wait_rank: 0..NUM_LINE - 1;
   end;
@@ -241,8 +242,8 @@ begin
 end;
 
 -- The SN-F is ordered per line and the home never reads a line with a write
--- in flight, so a DMT read samples memory when it is issued. A read issued
--- too early returns stale data and fails the data check.
+-- in flight, so a memory read, DMT or home-bound, samples memory when it is
+-- issued. A read issued too early returns stale data and fails the data check.
 procedure send_read_no_snp(r : rnf_t; l : line_t; k : inst_t; grant : cstate_t);
 var m : msg_t;
 begin
@@ -255,6 +256,29 @@ begin
   m.pd    := false;
   m.fresh := mem_fresh[l];
   send(m);
+end;
+
+-- Memory data of a read
+procedure read_memory(r : rnf_t; l : line_t; k : inst_t; grant : cstate_t);
+var m : msg_t;
+begin
+  alias e : ent[r][l][k] do
+  if e.early then
+    undefine m;
+    m.mtype := M_COMP_DATA;
+    m.line  := l;
+    m.rnf   := r;
+    m.inst  := k;
+    m.resp  := grant;
+    m.pd    := false;
+    m.fresh := e.fresh;
+    send(m);
+    e.early := false;
+    undefine e.fresh;
+  else
+    send_read_no_snp(r, l, k, grant);
+  endif;
+  endalias;
 end;
 
 procedure send_write_no_snp(l : line_t; is_bi : boolean; q : rnf_t; k : inst_t;
@@ -430,7 +454,7 @@ begin
     e.ack_pend := true;
     if !others_present(r) then
       sf_set_owner(r, false);
-      send_read_no_snp(r, l, k, CS_UC);
+      read_memory(r, l, k, CS_UC);
     elsif owner_other(r) then
       e.snp := SNP_SHARED_FWD;
       e.snp_pend[sf.owner] := true;
@@ -448,7 +472,7 @@ begin
     e.ack_pend := true;
     if !others_present(r) then
       sf_set_owner(r, false);
-      send_read_no_snp(r, l, k, CS_UC);
+      read_memory(r, l, k, CS_UC);
     elsif only_owner_other(r) then
       e.snp := SNP_UNIQUE_FWD;
       e.snp_pend[sf.owner] := true;
@@ -609,6 +633,7 @@ begin
   sf_write_empty(l);
   pin_request(r, l, k);
   decide(r, l, k);
+  assert !ent[r][l][k].early "early read data left at the home";
   try_complete(r, l, k);
 end;
 
@@ -721,8 +746,9 @@ begin
 
   alias e : ent[m.rnf][m.line][k] do
   undefine e;
-  e.op  := m.op;
-  e.pos := depth;
+  e.op    := m.op;
+  e.pos   := depth;
+  e.early := false;
   if depth = 0 then
     e.phase := PH_READY;
   else
@@ -1250,6 +1276,18 @@ ruleset r : rnf_t; l : line_t; k : inst_t do
   ==>
   begin
     lookup(r, l, k);
+  end;
+
+  -- A read waiting for its back-invalidation may read memory through the home
+  -- in any step, or wait and send a DMT read after the handover. The home
+  -- keeps the data until the way is rewritten with the requester present.
+  rule "early memory read"
+    ent[r][l][k].phase = PH_WAIT_BI & !ent[r][l][k].early &
+    (ent[r][l][k].op = OP_READ_SHARED | ent[r][l][k].op = OP_READ_UNIQUE)
+  ==>
+  begin
+    ent[r][l][k].early := true;
+    ent[r][l][k].fresh := mem_fresh[l];
   end;
 endruleset;
 
