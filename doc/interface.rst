@@ -1232,7 +1232,7 @@ sends its ReadNoSnp or first snoop in cycle 6, counting the cycle in which
 RXREQFLITV is high as cycle 0. A miss that takes a valid victim sends the first
 snoop of its back-invalidation in cycle 6. A read that reads through the home
 for it (section 5.10) sends its ReadNoSnp in cycle 6 as well, and every other
-flit of such a miss waits until the way has been rewritten for its line. The
+flit of such a miss waits until the way has been handed over to it. The
 cycle of a response that is the first outbound flit of a request is free.
 
 =====  ========================================================================
@@ -2007,9 +2007,11 @@ summary to free entry                           3
 L_BI                                            16
 ==============================================  ======
 
-A read lives from its allocation in cycle 1 until its entry is free again. It
-waits for its back-invalidation, because the victim way is handed over only
-when the holder has answered.
+At this rate the back-invalidations of owner victims hold about 14 data
+lines, so fewer than 16 lines are free as a read decides, and the read waits
+for its back-invalidation and then sends a DMT ReadNoSnp (section 5.10). Only
+when the stream starts or thins out do some reads go through the home. A read
+lives from its allocation in cycle 1 until its entry is free again.
 
 ==============================================  ======
 Read step                                       Cycles
@@ -2036,9 +2038,13 @@ data lines               0.95 x 14 (owner victims)    13.3    32 (2 kept for bac
 =======================  ===========================  ======  =========
 
 The unit test trk_full_stream_mesh4 (make test) runs the tracker at full size
-with these delays and one read per cycle into full sets, and measured 72
-request entries, 15 back-invalidation entries and 14 data lines in use, which
-matches the arithmetic at a rate of 1.0.
+with these delays and one read per cycle into full sets, and measured 83
+request entries, 19 back-invalidation entries and 18 data lines in use, within
+every pool. The arithmetic gives 74, 16 and 14 at a rate of 1.0. The stream
+has no idle cycle, so the few reads that go through the home while its first
+sets fill up leave a delay that its steady state never makes up.
+top_accept_rate_full_filter accepts a read in every cycle with these partner
+rates.
 
 A victim with several holders costs one SNP flit and one SnpResp per holder. A
 dirty victim adds a SnpRespData (two DAT flits on RXDAT), a WriteNoSnpFull
