@@ -121,7 +121,7 @@ module bh_ref_checker
   // later cycle
   localparam int CREDIT_STOP = 0;
 
-  bh_ref_home home = new(NUM_RNF, TRACKERS, BI_ENTRIES);
+  bh_ref_home home = new(NUM_RNF, TRACKERS, BI_ENTRIES, SF_SETS);
   bit         drained;
   bit         rsp_fixed;
   int         n_rsp_both;
@@ -513,6 +513,10 @@ module bh_ref_checker
                  home.n_rejected, home.n_done, home.n_back_inval, home.n_notes, home.n_errors));
     $display("REF_CHECKER RSP order: RXRSP1 first in %0d of %0d cycles with a flit on both",
              n_rsp1_first, n_rsp_both);
+    $display("%s %s", $sformatf("REF_CHECKER reads that allocate: DMT %0d, home-bound %0d,",
+                                home.n_reads_dmt, home.n_reads_home), $sformatf(
+             "early home-bound %0d (%0d beside their first snoop, largest gap %0d cycles)",
+             home.n_reads_early, home.n_early_beside, home.early_gap_max));
   end
 
 endmodule

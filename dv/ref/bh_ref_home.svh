@@ -19,6 +19,14 @@ typedef struct {
   int     qos;
 } retry_wait_t;
 
+// An early read and the first snoop of its back-invalidation leave through
+// separate queues, so they may be this many cycles apart
+localparam longint PAIR_WINDOW = 32;
+// A request reaches its first snoop no sooner than on an idle slice
+localparam longint MISS_LEAD = 6;
+// Back-invalidations kept per filter set for the pairing
+localparam int BI_HISTORY = 64;
+
 class bh_ref_home;
 
   // ---------------------------------------------------------------------------
@@ -27,6 +35,8 @@ class bh_ref_home;
   int                 num_rnf;
   int                 trackers;
   int                 bi_entries;
+  int                 sf_sets;
+  int                 set_bits;
   logic        [ 6:0] home_id;
   logic        [ 6:0] snf_id;
   bit                 enabled           [ G_NUM];
@@ -43,6 +53,11 @@ class bh_ref_home;
   int                 n_rejected;
   int                 n_done;
   int                 n_back_inval;
+  int                 n_reads_dmt;
+  int                 n_reads_home;
+  int                 n_reads_early;
+  int                 n_early_beside;
+  longint             early_gap_max;
   longint             now;
 
   // ---------------------------------------------------------------------------
@@ -62,11 +77,14 @@ class bh_ref_home;
   logic        [31:0] ctrl;
   logic        [31:0] ctrl_prev;
   longint             ctrl_cycle;
+  ref_ctx             bi_recent[int][$];
 
-  function new(int rnfs, int requests, int back_invals);
+  function new(int rnfs, int requests, int back_invals, int sets);
     num_rnf    = rnfs;
     trackers   = requests;
     bi_entries = back_invals;
+    sf_sets    = sets;
+    set_bits   = $clog2(sets);
     foreach (enabled[g]) enabled[g] = 1;
     foreach (retry_worst[q]) begin
       retry_worst[q] = 0;
@@ -144,6 +162,22 @@ class bh_ref_home;
   function bit ctrl_may(int index, bit value, ref_req r);
     if (ctrl[index] == value) return 1;
     return (r != null) && (ctrl_cycle >= r.cycle) && (ctrl_prev[index] == value);
+  endfunction
+
+  function bit allocating_read(ref_req r);
+    return is_rnf(r.f.src_id) &&
+           r.f.opcode inside {REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_UNIQUE};
+  endfunction
+
+  // Filter set: the low index bits XOR every index-wide slice of the tag
+  function int set_of(line_t line);
+    line_t rest = line >> set_bits;
+    int    set = int'(line) & (sf_sets - 1);
+    while (rest != 0) begin
+      set ^= int'(rest) & (sf_sets - 1);
+      rest = rest >> set_bits;
+    end
+    return set;
   endfunction
 
   function int lp_of(req_flit_t f);
@@ -284,6 +318,7 @@ class bh_ref_home;
     ctrl       = 32'h7;
     ctrl_prev  = 32'h7;
     ctrl_cycle = now;
+    bi_recent.delete();
   endfunction
 
   // ===========================================================================
@@ -508,6 +543,7 @@ class bh_ref_home;
       return;
     end
     ctx = entry_for(dbid, f.addr[ADDR_W-1:LINE_OFFSET_W], m);
+    if (f.opcode == REQ_READ_NO_SNP && f.return_nid == home_id) early_read_sent(ctx);
     if (f.opcode == REQ_READ_NO_SNP && f.return_nid != home_id && ctx.req == null) begin
       r = find_req(f.return_nid, f.return_txn_id);
       if (r == null) begin
@@ -568,6 +604,7 @@ class bh_ref_home;
     if (ctx.back_inval) begin
       n_back_inval++;
       check_bi_cause(ctx, m);
+      bi_started(ctx);
     end
     return ctx;
   endfunction
@@ -601,6 +638,134 @@ class bh_ref_home;
                                                                           m.text()));
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Early home-bound reads
+  // ---------------------------------------------------------------------------
+  // A read that misses and takes a valid victim sends a home-bound ReadNoSnp
+  // beside the first SnpCleanInvalid of the back-invalidation, and binds to its
+  // request only at CompData. The two leave through separate queues, so the
+  // model pairs the ReadNoSnp of a line that the filter does not hold with the
+  // closest unpaired back-invalidation of the same filter set whose first snoop
+  // is at most PAIR_WINDOW cycles away. A snoop that leaves first is paired at
+  // the ReadNoSnp, one that leaves later at the binding. A pair is exact when no
+  // other back-invalidation of the set started in the window.
+  function void pair(ref_ctx read, ref_ctx back_inval);
+    int     others = 0;
+    longint gap = read.first_cycle - back_inval.first_cycle;
+
+    // With DMT off a miss into an invalid way may read beside the back-invalidation
+    // of a CleanUnique or MakeUnique of its set
+    foreach (open_reqs[k]) begin
+      if (may_allocate(open_reqs[k]) && !allocating_read(open_reqs[k]) &&
+          set_of(open_reqs[k].line) == read.set_index)
+        others++;
+    end
+    read.victim       = back_inval;
+    read.victim_alt   = others > 0;
+    back_inval.reader = read;
+    if (gap < 0) gap = -gap;
+    if (gap > early_gap_max) early_gap_max = gap;
+  endfunction
+
+  // Closest unpaired back-invalidation of the set, none later than `latest`
+  function ref_ctx pair_candidate(ref_ctx read, longint latest);
+    ref_ctx best = null;
+    ref_ctx candidate;
+    longint gap;
+    longint best_gap = PAIR_WINDOW + 1;
+    if (!bi_recent.exists(read.set_index)) return null;
+    foreach (bi_recent[read.set_index][i]) begin
+      candidate = bi_recent[read.set_index][i];
+      if (candidate.reader != null || candidate.first_cycle > latest) continue;
+      gap = read.first_cycle - candidate.first_cycle;
+      if (gap < 0) gap = -gap;
+      if (gap < best_gap) begin
+        best     = candidate;
+        best_gap = gap;
+      end
+    end
+    return best;
+  endfunction
+
+  function void bi_started(ref_ctx ctx);
+    ctx.set_index   = set_of(ctx.line);
+    ctx.first_cycle = now;
+    if (!bi_recent.exists(ctx.set_index)) bi_recent[ctx.set_index] = {};
+    bi_recent[ctx.set_index].push_back(ctx);
+    if (bi_recent[ctx.set_index].size() > BI_HISTORY) void'(bi_recent[ctx.set_index].pop_front());
+  endfunction
+
+  function void early_read_sent(ref_ctx ctx);
+    ref_ctx back_inval;
+    if (ctx.req != null || ctx.back_inval || ctx.start_cycle >= 0 || ctx.victim != null) return;
+    if (line_of(ctx.line).sf_valid) return;
+    ctx.set_index   = set_of(ctx.line);
+    ctx.first_cycle = now;
+    back_inval      = pair_candidate(ctx, now);
+    if (back_inval != null) pair(ctx, back_inval);
+  endfunction
+
+  // Only a read that allocates keeps a pair
+  function void early_read_bound(ref_ctx ctx);
+    ref_ctx back_inval;
+    if (ctx.set_index < 0) return;
+    if (!allocating_read(ctx.req)) begin
+      if (ctx.victim != null) ctx.victim.reader = null;
+      ctx.victim = null;
+      return;
+    end
+    if (ctx.victim != null) return;
+    back_inval = pair_candidate(ctx, ctx.first_cycle + PAIR_WINDOW);
+    if (back_inval != null) pair(ctx, back_inval);
+  endfunction
+
+  function bit early_pair_exact(ref_ctx ctx);
+    int starts = 0;
+    if (ctx.victim == null || !bi_recent.exists(ctx.set_index)) return 0;
+    foreach (bi_recent[ctx.set_index][i]) begin
+      if (bi_recent[ctx.set_index][i].first_cycle >= ctx.first_cycle - PAIR_WINDOW) starts++;
+    end
+    return starts == 1 && !(ctx.victim_alt && ctrl_may(CTRL_DMT_EN, 0, ctx.req));
+  endfunction
+
+  // A read that allocates binds to its request only after its own back-invalidation
+  // is over. Each back-invalidation still live in its filter set therefore needs
+  // a cause of its own among the other open requests of the set that may allocate
+  // and arrived at least MISS_LEAD cycles before its first snoop.
+  function void check_read_bind(ref_req r, ref_msg m);
+    int     set;
+    longint starts[$];
+    longint arrivals[$];
+    int     have;
+
+    if (!allocating_read(r) || !may_allocate(r)) return;
+    set = set_of(r.line);
+    foreach (entries[d]) begin
+      if (entries[d].back_inval && entries[d].set_index == set)
+        starts.push_back(entries[d].first_cycle);
+    end
+    if (starts.size() == 0) return;
+    foreach (open_reqs[k]) begin
+      if (open_reqs[k] != r && may_allocate(open_reqs[k]) && set_of(open_reqs[k].line) == set)
+        arrivals.push_back(open_reqs[k].cycle);
+    end
+    starts.sort();
+    arrivals.sort();
+
+    have = 0;
+    foreach (starts[j]) begin
+      while (have < arrivals.size() && arrivals[have] + MISS_LEAD <= starts[j]) have++;
+      if (have < j + 1) begin
+        mismatch(G_ORDER, r.text(),
+                 "read served while a back-invalidation of its set that only it can cause is live",
+                 $sformatf("a cause for each of the %0d live back-invalidations of set %0d",
+                           starts.size(), set), $sformatf("%0d causes, %s", arrivals.size(),
+                                                          m.text()));
+        return;
+      end
+    end
+  endfunction
+
   function ref_ctx attach(ref_req r, int dbid, ref_msg m);
     ref_ctx ctx;
 
@@ -618,6 +783,7 @@ class bh_ref_home;
       mismatch(G_IDS, r.text(), "DBID outside the request entries", $sformatf("< %0d", trackers),
                m.text());
 
+    check_read_bind(r, m);
     ctx = entries.exists(dbid) ? entries[dbid] : null;
     if (ctx != null && (ctx.req != null || ctx.back_inval || ctx.line != r.line)) begin
       mismatch(G_IDS, r.text(), "DBID still in use by another transaction", "a free DBID",
@@ -804,7 +970,8 @@ class bh_ref_home;
                      (r.f.opcode == REQ_READ_SHARED || r.f.opcode == REQ_READ_CLEAN))
                     ? RESP_ERR_EXOK : RESP_ERR_OK;
     ctx.dmt_ok = ctrl_may(CTRL_DMT_EN, 1, r) && ctx.kind == K_READ;
-    ctx.home_ok = after_snoop || ctrl_may(CTRL_DMT_EN, 0, r) || ctx.kind != K_READ;
+    ctx.home_ok = after_snoop || ctrl_may(CTRL_DMT_EN, 0, r) || ctx.kind != K_READ ||
+                  ctx.victim != null;
     if (source == SRC_SNOOP || source == SRC_MERGE)
       ctx.data_exp = (ctx.kind == K_READ) || ctx.data_exp;
   endfunction
@@ -840,6 +1007,7 @@ class bh_ref_home;
 
     r.start_cycle = ctx.start_cycle;
     order_on_start(ctx);
+    early_read_bound(ctx);
     f      = r.f;
     node   = int'(f.src_id);
     lp     = is_rnf(f.src_id) ? lp_of(f) : -1;
@@ -1523,6 +1691,14 @@ class bh_ref_home;
     if (!ctx.decided)
       mismatch(G_ORDER, ctx.text(), "CompData before every snoop response", "responses first",
                m.text());
+    if (ctx.victim != null && !ctx.victim.done) begin
+      if (early_pair_exact(ctx))
+        mismatch(G_ORDER, ctx.text(), "CompData of an early read before its victim way is free",
+                 "every snoop answer and the memory Comp of the victim first", {
+                 ctx.victim.text(), ", missing", missing(ctx.victim)});
+      else note(ctx.text(), {"CompData ahead of a back-invalidation that may not be its own: ",
+                             ctx.victim.text()});
+    end
 
     if (ctx.kind == K_ATOMIC) begin
       atomic_expect(ctx, e, new_e, lanes);
@@ -1577,6 +1753,14 @@ class bh_ref_home;
     end
     ctx.read_sent   = 1;
     ctx.read_dmt    = (f.return_nid != home_id);
+    if (allocating_read(r)) begin
+      if (ctx.read_dmt) n_reads_dmt++;
+      else if (ctx.victim != null) begin
+        n_reads_early++;
+        if (ctx.victim.first_cycle == ctx.first_cycle) n_early_beside++;
+      end
+      else n_reads_home++;
+    end
     ctx.receipt_exp = ctx.read_dmt && !r.f.exp_comp_ack;
     if (!ctx.read_dmt && ctx.kind == K_READ) ctx.data_exp = 1;
     if (!ctx.decided) begin
@@ -1849,6 +2033,7 @@ class bh_ref_home;
     end
 
     n_done++;
+    ctx.done = 1;
     retire(ctx);
   endfunction
 

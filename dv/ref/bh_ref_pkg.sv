@@ -445,11 +445,23 @@ package bh_ref_pkg;
     bit              listed;
     bit              excl_fail;
 
+    // Early home-bound read and the back-invalidation of its victim
+    int              set_index;
+    longint          first_cycle;
+    ref_ctx          victim;
+    bit              victim_alt;
+    ref_ctx          reader;
+    bit              done;
+
     function new(int id, bit bi);
       dbid          = id;
       back_inval    = bi;
       start_cycle   = -1;
       req           = null;
+      set_index     = -1;
+      first_cycle   = -1;
+      victim        = null;
+      reader        = null;
       read_data     = new();
       data_sent     = new();
       wdata         = new();
