@@ -1545,8 +1545,10 @@ class bh_tb_test;
       if (!agent(0).last_done.exists(z) || !agent(2).last_done.exists(x)) continue;
       miss = agent(0).last_done[z];
       late = agent(2).last_done[x];
-      if (miss.resp != RESP_UC || miss.data_src != cfg.snf_id)
-        tb_error($sformatf("%s: Resp %0d from node %0d, expected UC from the SN-F",
+
+      // Z takes the way of x, which is valid, so it may read early through the home
+      if (miss.resp != RESP_UC || !(miss.data_src inside {cfg.snf_id, cfg.home_id}))
+        tb_error($sformatf("%s: Resp %0d from node %0d, expected UC from the SN-F or the home",
                            miss.describe(), miss.resp, miss.data_src));
       if (late.done_at < miss.done_at)
         tb_error($sformatf("%h: ReadShared from RN-F 2 done at %0d, before the waiting miss at %0d",
