@@ -6,6 +6,23 @@
 int unsigned latency_miss[$];
 int unsigned latency_fwd[$];
 
+// Flits logged by the testbench top while flit_log_on is set. Node is the
+// SrcID of a request or snoop answer, the TgtID of a snoop or CompData and
+// the ReturnNID of a memory read. Snoop answers and CompData carry no line.
+typedef struct {
+  longint unsigned at;
+  line_t           line;
+  int              node;
+  int              txn_id;
+} flit_event_t;
+
+bit          flit_log_on;
+flit_event_t logged_requests[$];
+flit_event_t logged_mem_reads[$];
+flit_event_t logged_snoops[$];
+flit_event_t logged_snoop_answers[$];
+flit_event_t logged_comp_data[$];
+
 class bh_tb_test;
   bh_tb_cfg cfg;
   bh_tb_env env;
@@ -198,6 +215,7 @@ class bh_tb_test;
       "accept":            run_accept();
       "retry_backlog":     run_retry_backlog();
       "latency":           run_latency();
+      "latency_victim":    run_latency_victim();
       "r1_same_set_b2b":   run_same_set_b2b();
       "r2_bi_cross_wb":    run_bi_cross_wb();
       "r3_bi_woken_read":  run_bi_woken_read();
@@ -625,6 +643,220 @@ class bh_tb_test;
       tb_error($sformatf("filter-miss latency %0d above %0d", worst_miss, LATENCY_TARGET));
     if (worst_fwd > LATENCY_TARGET)
       tb_error($sformatf("single-owner-hit latency %0d above %0d", worst_fwd, LATENCY_TARGET));
+  endtask
+
+  // ===========================================================================
+  // Idle latency of a miss that takes a valid victim
+  // ===========================================================================
+  localparam int VICTIM_READER = 0;
+  localparam int VICTIM_OWNER  = 1;
+  localparam int VICTIM_SHARER = 2;
+  localparam int VICTIM_IDLE   = 30;
+
+  // Per round a full set whose pseudo-LRU victim is held in UC by one RN-F,
+  // or in SC by two, then a ReadShared of a new line of the set on an idle
+  // slice. Worst cycles are kept per variant, UC first.
+  task automatic run_latency_victim();
+    int          rounds;
+    int unsigned worst_read[2];
+    int unsigned worst_snoop[2];
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
+    if (2 * rounds + 1 > cfg.sf_sets) begin
+      tb_error($sformatf("latency_victim: %0d rounds need more than %0d sets", rounds,
+                         cfg.sf_sets));
+      return;
+    end
+    if (!cfg.dmt_on) tb_error("latency_victim: DMT must be enabled");
+    worst_read  = '{0, 0};
+    worst_snoop = '{0, 0};
+    cycles(100);
+    flit_log_on = 1;
+
+    for (int holders = 1; holders <= 2; holders++) begin
+      for (int r = 0; r < rounds; r++) begin
+        int    set;
+        line_t miss;
+        set  = 1 + r + (holders - 1) * rounds;
+        miss = env.set_line(set, 1 + cfg.sf_ways);
+        fill_victim_set(set, holders);
+        cycles(VICTIM_IDLE);
+
+        clear_flit_log();
+        agent(VICTIM_READER).request(REQ_READ_SHARED, miss);
+        wait_quiet("read with a valid victim");
+        check_victim_round(set, holders, miss, worst_read[holders-1], worst_snoop[holders-1]);
+      end
+    end
+    flit_log_on = 0;
+
+    $display("LATENCY_VICTIM_UC %0d", worst_read[0]);
+    $display("LATENCY_VICTIM_SC %0d", worst_read[1]);
+    $display("LATENCY_VICTIM_SNOOP %0d", (worst_snoop[0] > worst_snoop[1]) ? worst_snoop[0]
+                                                                          : worst_snoop[1]);
+  endtask
+
+  // Every way of the set read by the owner, and in turn by the sharer
+  task automatic fill_victim_set(int set, int holders);
+    cache_state_e expected;
+    expected = (holders == 1) ? CS_UC : CS_SC;
+    for (int k = 0; k < cfg.sf_ways; k++) begin
+      line_t line;
+      line = env.set_line(set, 1 + k);
+      agent(VICTIM_OWNER).request(REQ_READ_SHARED, line);
+      wait_quiet("victim set fill");
+      if (holders == 2) begin
+        agent(VICTIM_SHARER).request(REQ_READ_SHARED, line);
+        wait_quiet("victim set fill");
+      end
+      if (agent(VICTIM_OWNER).state_of(line) != expected ||
+          (holders == 2 && agent(VICTIM_SHARER).state_of(line) != expected))
+        tb_error($sformatf("set %0d: line %h held in %s and %s, expected %s", set, line,
+                           state_name(agent(VICTIM_OWNER).state_of(line)),
+                           state_name(agent(VICTIM_SHARER).state_of(line)),
+                           state_name(expected)));
+    end
+  endtask
+
+  function void clear_flit_log();
+    logged_requests.delete();
+    logged_mem_reads.delete();
+    logged_snoops.delete();
+    logged_snoop_answers.delete();
+    logged_comp_data.delete();
+  endfunction
+
+  // ReadNoSnp and first SnpCleanInvalid by cycle 6, one snoop per holder, and
+  // CompData only after the last snoop answer, when the way can be rewritten
+  task automatic check_victim_round(int set, int holders, line_t miss,
+                                    inout int unsigned worst_read,
+                                    inout int unsigned worst_snoop);
+    string           where;
+    flit_event_t     request;
+    flit_event_t     read;
+    int              found;
+    int              targets;
+    line_t           victim;
+    bit              in_set;
+    bit              home_bound;
+    int unsigned     read_cycle;
+    int unsigned     snoop_cycle;
+    longint unsigned answered_at;
+    int              answers;
+    bit              data_seen;
+    longint unsigned data_at;
+
+    where       = $sformatf("set %0d, %s victim, miss %h", set, (holders == 1) ? "UC" : "SC",
+                             miss);
+    read_cycle  = 0;
+    snoop_cycle = 0;
+    home_bound  = 0;
+
+    // ReadShared of the reader
+    found = 0;
+    foreach (logged_requests[k]) begin
+      if (logged_requests[k].line == miss && logged_requests[k].node == VICTIM_READER) begin
+        request = logged_requests[k];
+        found++;
+      end
+    end
+    if (found != 1) begin
+      tb_error($sformatf("%s: %0d ReadShared seen on RXREQ", where, found));
+      return;
+    end
+
+    // Memory read, found by address
+    found = 0;
+    foreach (logged_mem_reads[k]) begin
+      if (logged_mem_reads[k].line == miss) begin
+        read = logged_mem_reads[k];
+        found++;
+      end
+    end
+    if (found != 1) begin
+      tb_error($sformatf("%s: %0d ReadNoSnp seen on MEM TXREQ", where, found));
+    end else begin
+      read_cycle = int'(read.at - request.at);
+      if (read_cycle > worst_read) worst_read = read_cycle;
+      if (read_cycle > LATENCY_TARGET)
+        tb_error($sformatf("%s: ReadNoSnp in cycle %0d, above %0d", where, read_cycle,
+                           LATENCY_TARGET));
+      home_bound = read.node == cfg.home_id;
+      if (!home_bound)
+        tb_error($sformatf("%s: ReadNoSnp with ReturnNID %0d, expected the home %0d", where,
+                           read.node, cfg.home_id));
+    end
+
+    // Back-invalidation snoops of one line of the set, one per holder
+    if (logged_snoops.size() == 0) begin
+      tb_error($sformatf("%s: no SnpCleanInvalid, so the set was not full", where));
+      return;
+    end
+    victim = logged_snoops[0].line;
+    in_set = 0;
+    for (int k = 0; k < cfg.sf_ways; k++) if (env.set_line(set, 1 + k) == victim) in_set = 1;
+    if (!in_set) tb_error($sformatf("%s: victim %h is no line of the set", where, victim));
+    snoop_cycle = int'(logged_snoops[0].at - request.at);
+    if (snoop_cycle > worst_snoop) worst_snoop = snoop_cycle;
+    if (snoop_cycle > LATENCY_TARGET)
+      tb_error($sformatf("%s: first SnpCleanInvalid in cycle %0d, above %0d", where,
+                         snoop_cycle, LATENCY_TARGET));
+    targets = 0;
+    foreach (logged_snoops[k]) begin
+      if (logged_snoops[k].line != victim)
+        tb_error($sformatf("%s: SnpCleanInvalid of %h beside the victim %h", where,
+                           logged_snoops[k].line, victim));
+      else if (logged_snoops[k].node == VICTIM_OWNER ||
+               (holders == 2 && logged_snoops[k].node == VICTIM_SHARER))
+        targets++;
+      else
+        tb_error($sformatf("%s: SnpCleanInvalid of %h to RN-F %0d", where, victim,
+                           logged_snoops[k].node));
+    end
+    if (targets != holders || logged_snoops.size() != holders)
+      tb_error($sformatf("%s: %0d SnpCleanInvalid of %h, expected %0d", where,
+                         logged_snoops.size(), victim, holders));
+
+    // Last answer of a holder, then the CompData of the reader
+    answered_at = 0;
+    answers     = 0;
+    foreach (logged_snoop_answers[a]) begin
+      foreach (logged_snoops[k]) begin
+        if (logged_snoop_answers[a].txn_id == logged_snoops[k].txn_id &&
+            logged_snoop_answers[a].node == logged_snoops[k].node) begin
+          answers++;
+          if (logged_snoop_answers[a].at > answered_at) answered_at = logged_snoop_answers[a].at;
+        end
+      end
+    end
+    data_seen = 0;
+    data_at   = 0;
+    foreach (logged_comp_data[k]) begin
+      if (!data_seen && logged_comp_data[k].node == VICTIM_READER &&
+          logged_comp_data[k].txn_id == request.txn_id) begin
+        data_seen = 1;
+        data_at   = logged_comp_data[k].at;
+      end
+    end
+    if (answers != logged_snoops.size())
+      tb_error($sformatf("%s: %0d snoop answers for %0d snoops", where, answers,
+                         logged_snoops.size()));
+    if (!data_seen && home_bound)
+      tb_error($sformatf("%s: no CompData from the home to RN-F %0d", where, VICTIM_READER));
+    else if (data_seen && data_at <= answered_at)
+      tb_error($sformatf("%s: CompData in cycle %0d, not after the last snoop answer in cycle %0d",
+                         where, data_at - request.at, answered_at - request.at));
+
+    // Victim gone from its holders, and the read done
+    if (agent(VICTIM_OWNER).state_of(victim) != CS_I ||
+        agent(VICTIM_SHARER).state_of(victim) != CS_I)
+      tb_error($sformatf("%s: victim %h still held after its back-invalidation", where, victim));
+    if (!agent(VICTIM_READER).last_done.exists(miss) || done_at(VICTIM_READER, miss) == 0)
+      tb_error($sformatf("%s: read of RN-F %0d not done", where, VICTIM_READER));
+
+    tb_info($sformatf("%s: victim %h, ReadNoSnp in cycle %0d, SnpCleanInvalid in cycle %0d, %s",
+                      where, victim, read_cycle, snoop_cycle,
+                      data_seen ? $sformatf("CompData in cycle %0d", data_at - request.at)
+                                : "no CompData on TXDAT"));
   endtask
 
   // ===========================================================================

@@ -296,6 +296,54 @@ module tb;
   end
 
   // ===========================================================================
+  // Flit log of the victim latency test
+  // ===========================================================================
+  always @(posedge clk) begin
+    req_flit_t request;
+    req_flit_t memory;
+    snp_flit_t snoop;
+    rsp_flit_t answer;
+    dat_flit_t data;
+    if (rst_n === 1'b1 && flit_log_on) begin
+      if (rxreq.flitv === 1'b1) begin
+        request = rxreq.flit;
+        if (request.opcode == REQ_READ_SHARED)
+          logged_requests.push_back('{monitor_cycle, request.addr[ADDR_W-1:LINE_OFFSET_W],
+                                      int'(request.src_id), int'(request.txn_id)});
+      end
+      if (mem_txreq.flitv === 1'b1) begin
+        memory = mem_txreq.flit;
+        if (memory.opcode == REQ_READ_NO_SNP)
+          logged_mem_reads.push_back('{monitor_cycle, memory.addr[ADDR_W-1:LINE_OFFSET_W],
+                                       int'(memory.return_nid), int'(memory.return_txn_id)});
+      end
+      if (txsnp.flitv === 1'b1) begin
+        snoop = txsnp.flit;
+        if (snoop.opcode == SNP_CLEAN_INVALID)
+          logged_snoops.push_back('{monitor_cycle, snoop.addr[ADDR_W-1:LINE_OFFSET_W],
+                                    int'(snoop.tgt_id), int'(snoop.txn_id)});
+      end
+      if (rxrsp.flitv === 1'b1) begin
+        answer = rxrsp.flit;
+        if (answer.opcode == RSP_SNP_RESP)
+          logged_snoop_answers.push_back('{monitor_cycle, '0, int'(answer.src_id),
+                                           int'(answer.txn_id)});
+      end
+      if (rxrsp1.flitv === 1'b1) begin
+        answer = rxrsp1.flit;
+        if (answer.opcode == RSP_SNP_RESP)
+          logged_snoop_answers.push_back('{monitor_cycle, '0, int'(answer.src_id),
+                                           int'(answer.txn_id)});
+      end
+      if (txdat.flitv === 1'b1) begin
+        data = txdat.flit;
+        if (data.opcode == DAT_COMP_DATA)
+          logged_comp_data.push_back('{monitor_cycle, '0, int'(data.tgt_id), int'(data.txn_id)});
+      end
+    end
+  end
+
+  // ===========================================================================
   // Filter superset check
   // ===========================================================================
 `ifndef BH_TB_NO_SF_PEEK
