@@ -75,6 +75,8 @@ module tb_fv_trk;
   logic [      IDX_W-1:0] wr_comp_idx = '0;
   resp_err_e              wr_comp_resp_err = RESP_ERR_OK;
   logic                   la_ready = 1'b0;
+  logic                   la_second_ready = 1'b0;
+  logic                   lines_spare = 1'b0;
   logic                   cd_ready = 1'b0;
   logic                   cd_done_valid = 1'b0;
   logic [      IDX_W-1:0] cd_done_idx = '0;
@@ -103,6 +105,8 @@ module tb_fv_trk;
   int unsigned            retires = 0;
   int unsigned            bi_retires = 0;
   int unsigned            acks = 0;
+  int unsigned            seconds = 0;
+  int unsigned            pairs = 0;
 
   bh_fv_trk #(
       .NUM_RNF   (NUM_RNF),
@@ -155,6 +159,8 @@ module tb_fv_trk;
       .wr_comp_idx          (wr_comp_idx),
       .wr_comp_resp_err     (wr_comp_resp_err),
       .la_ready             (la_ready),
+      .la_second_ready      (la_second_ready),
+      .lines_spare          (lines_spare),
       .cd_ready             (cd_ready),
       .cd_done_valid        (cd_done_valid),
       .cd_done_idx          (cd_done_idx),
@@ -367,6 +373,8 @@ module tb_fv_trk;
 
     // Data path
     la_ready = $urandom_range(7) != 0;
+    la_second_ready = $urandom_range(3) != 0;
+    lines_spare = $urandom_range(1);
     cd_ready = $urandom_range(3) != 0;
     at_ready = $urandom_range(3) != 0;
     idx = pick(u_harness.cd_out_q);
@@ -432,13 +440,17 @@ module tb_fv_trk;
     if (u_harness.req_retire) retires++;
     if (u_harness.bi_retire) bi_retires++;
     if (u_harness.ack0 || u_harness.ack1) acks++;
+    if (u_harness.dat.la_second_valid && la_second_ready) seconds++;
+    if (u_harness.dat.la_valid && u_harness.dat.la_pair && la_ready) pairs++;
   end
 
   initial begin
     repeat (CYCLES) @(posedge clk);
     $display("allocations %0d, retirements %0d, back-invalidations %0d, CompAcks %0d", allocs,
              retires, bi_retires, acks);
-    if (allocs < 1000 || retires + TRACKERS < allocs || bi_retires < 50 || acks < 200) begin
+    $display("second data lines %0d, line pairs %0d", seconds, pairs);
+    if (allocs < 1000 || retires + TRACKERS < allocs || bi_retires < 50 || acks < 200
+        || seconds < 20) begin
       $error("stimulus did not reach steady traffic");
     end else begin
       $display("TEST PASSED");
