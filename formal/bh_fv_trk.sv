@@ -718,6 +718,10 @@ module bh_fv_trk
     assert property (@(posedge clk) !rst_n || !dat.la_second_valid
         || (int'(dat.la_second_idx) < TRACKERS && live_now[dat.la_second_idx]));
 
+    a_la_second_not_pair :
+    assert property (@(posedge clk)
+        !rst_n || !(dat.la_second_valid && dat.la_valid && dat.la_pair));
+
     a_cd_live :
     assert property (@(posedge clk) !rst_n || !dat.cd_valid
         || (int'(dat.cd_idx) < TRACKERS && live_q[dat.cd_idx]));
@@ -762,6 +766,10 @@ module bh_fv_trk
 
   c_req_retire_twice :
   cover property (@(posedge clk) rst_n && req_retire && retired_q);
+
+  c_second_beside_first :
+  cover property (@(posedge clk)
+      rst_n && dat.la_second_valid && la_second_ready && dat.la_valid && la_ready);
 
   c_settled_retire :
   cover property (@(posedge clk) rst_n && req_retire && wait_q[req_retire_idx] > WAIT_W'(2));

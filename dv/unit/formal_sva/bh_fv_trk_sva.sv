@@ -34,6 +34,9 @@ module bh_fv_trk_sva
     input logic                                  mem_repeat,
     input logic                                  la_valid,
     input logic        [  IDX_W-1:0]             la_idx,
+    input logic                                  la_pair,
+    input logic                                  la_second_valid,
+    input logic        [  IDX_W-1:0]             la_second_idx,
     input logic                                  cd_valid,
     input logic        [  IDX_W-1:0]             cd_idx,
     input logic        [  SLOTS-1:0]             cd_out,
@@ -87,6 +90,14 @@ module bh_fv_trk_sva
   a_la_live :
   assert property (@(posedge clk) disable iff (!live_q)
       la_valid |-> int'(la_idx) < ENTRIES && live_now[la_idx]);
+
+  a_la_second_live :
+  assert property (@(posedge clk) disable iff (!live_q)
+      la_second_valid |-> int'(la_second_idx) < TRACKERS && live_now[la_second_idx]);
+
+  a_la_second_not_pair :
+  assert property (@(posedge clk) disable iff (!live_q)
+      la_second_valid && la_valid |-> !la_pair);
 
   a_cd_live :
   assert property (@(posedge clk) disable iff (!live_q)
@@ -155,41 +166,44 @@ bind bh_fv_trk bh_fv_trk_sva #(
     .WAIT_W  (WAIT_W),
     .DONE_MAX(DONE_MAX)
 ) u_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .live          (live_q),
-    .live_now      (live_now),
-    .alloc_fire    (alloc_fire),
-    .alloc_idx     (alloc_idx),
-    .bi_start      (bi_start),
-    .bi_idx        (bi_idx),
-    .req_retire    (req_retire),
-    .req_retire_idx(req_retire_idx),
-    .bi_retire     (bi_retire),
-    .bi_retire_idx (bi_retire_idx),
-    .retire_pool   (pool_q[req_retire_idx]),
-    .job_valid     (snp.job_valid),
-    .job_idx       (snp.job_idx),
-    .job_out       (job_out_q),
-    .mem_valid     (mem.req_valid),
-    .mem_idx       (mem.req_idx),
-    .mem_repeat    ((mem_home_rd && rd_out_q[mem.req_idx]) || (mem_wr && wr_out_q[mem.req_idx])),
-    .la_valid      (dat.la_valid),
-    .la_idx        (dat.la_idx),
-    .cd_valid      (dat.cd_valid),
-    .cd_idx        (dat.cd_idx),
-    .cd_out        (cd_out_q),
-    .at_valid      (dat.at_valid),
-    .at_idx        (dat.at_idx),
-    .at_out        (at_out_q),
-    .rsp_valid     (txrsp.valid),
-    .rsp_dbid      (txrsp.flit.dbid),
-    .rsp_repeat    (rsp_dbid && wd_out_q[rsp_idx]),
-    .lf_valid      (dat.lf_valid),
-    .lf_idx        (dat.lf_idx),
-    .wait_count    (wait_q),
-    .release_valid (admit.release_valid),
-    .release_pool  (admit.release_pool),
-    .used          (used_q),
-    .live_by_pool  (live_by_pool)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .live           (live_q),
+    .live_now       (live_now),
+    .alloc_fire     (alloc_fire),
+    .alloc_idx      (alloc_idx),
+    .bi_start       (bi_start),
+    .bi_idx         (bi_idx),
+    .req_retire     (req_retire),
+    .req_retire_idx (req_retire_idx),
+    .bi_retire      (bi_retire),
+    .bi_retire_idx  (bi_retire_idx),
+    .retire_pool    (pool_q[req_retire_idx]),
+    .job_valid      (snp.job_valid),
+    .job_idx        (snp.job_idx),
+    .job_out        (job_out_q),
+    .mem_valid      (mem.req_valid),
+    .mem_idx        (mem.req_idx),
+    .mem_repeat     ((mem_home_rd && rd_out_q[mem.req_idx]) || (mem_wr && wr_out_q[mem.req_idx])),
+    .la_valid       (dat.la_valid),
+    .la_idx         (dat.la_idx),
+    .la_pair        (dat.la_pair),
+    .la_second_valid(dat.la_second_valid),
+    .la_second_idx  (dat.la_second_idx),
+    .cd_valid       (dat.cd_valid),
+    .cd_idx         (dat.cd_idx),
+    .cd_out         (cd_out_q),
+    .at_valid       (dat.at_valid),
+    .at_idx         (dat.at_idx),
+    .at_out         (at_out_q),
+    .rsp_valid      (txrsp.valid),
+    .rsp_dbid       (txrsp.flit.dbid),
+    .rsp_repeat     (rsp_dbid && wd_out_q[rsp_idx]),
+    .lf_valid       (dat.lf_valid),
+    .lf_idx         (dat.lf_idx),
+    .wait_count     (wait_q),
+    .release_valid  (admit.release_valid),
+    .release_pool   (admit.release_pool),
+    .used           (used_q),
+    .live_by_pool   (live_by_pool)
 );
