@@ -354,6 +354,83 @@ module tb_mem;
   end
 
   // ===========================================================================
+  // Free line model
+  // ===========================================================================
+  // Readiness is checked against the count held in the cycle, and lines_spare
+  // against the count of the cycle before, because the flag is registered.
+  int lines_free;
+  int lines_free_before;
+  int lines_held           [ENTRIES];
+  bit spare_checked;
+  bit spare_before;
+  int count_spare_rises;
+  int count_spare_falls;
+  int count_second_taken;
+  int count_second_refused;
+  int count_second_beside;
+  int count_pairs;
+  int count_early_reads;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lines_free    = DATA_LINES;
+      spare_checked = 1'b0;
+      foreach (lines_held[idx]) lines_held[idx] = 0;
+    end else begin
+      if (spare_checked) begin
+        if (dat.lines_spare !== (lines_free_before >= DATA_LINES / 2)) begin
+          fail($sformatf(
+               "lines_spare %b, %0d free a cycle before", dat.lines_spare, lines_free_before));
+        end
+        if (dat.lines_spare && !spare_before) count_spare_rises++;
+        if (!dat.lines_spare && spare_before) count_spare_falls++;
+      end
+      if (dat.la_second_valid && dat.la_second_ready !== (lines_free > RESERVED + 1)) begin
+        fail($sformatf("la_second_ready %b with %0d lines free", dat.la_second_ready, lines_free));
+      end
+      if (dat.la_valid && !dat.la_pair
+          && dat.la_ready !== (lines_free > (dat.la_reserved ? 0 : RESERVED))) begin
+        fail($sformatf(
+             "la_ready %b, reserved %b, %0d lines free", dat.la_ready, dat.la_reserved, lines_free
+             ));
+      end
+      if (dat.la_second_valid && dat.la_valid && dat.la_pair) begin
+        fail("second allocation offered beside a pair");
+      end
+      spare_before      = dat.lines_spare;
+      spare_checked     = 1'b1;
+      lines_free_before = lines_free;
+
+      // Transfers of the cycle
+      if (dat.la_valid && dat.la_ready) begin
+        if (lines_held[dat.la_idx] != 0) begin
+          fail($sformatf("entry %0d given a second line", dat.la_idx));
+        end
+        lines_held[dat.la_idx] = dat.la_pair ? 2 : 1;
+        lines_free -= lines_held[dat.la_idx];
+        if (dat.la_pair) count_pairs++;
+      end
+      if (dat.la_second_valid && dat.la_second_ready) begin
+        if (lines_held[dat.la_second_idx] != 0) begin
+          fail($sformatf("entry %0d given a second line", dat.la_second_idx));
+        end
+        lines_held[dat.la_second_idx] = 1;
+        lines_free--;
+        count_second_taken++;
+        if (dat.la_valid) count_second_beside++;
+      end else if (dat.la_second_valid) begin
+        count_second_refused++;
+      end
+      if (dat.lf_valid) begin
+        if (lines_held[dat.lf_idx] == 0) fail($sformatf("entry %0d frees no line", dat.lf_idx));
+        lines_free += lines_held[dat.lf_idx];
+        lines_held[dat.lf_idx] = 0;
+      end
+      if (lines_free < 0) fail("more lines taken than the buffer holds");
+    end
+  end
+
+  // ===========================================================================
   // Output backpressure
   // ===========================================================================
   // hold_mem_txdat stands for a memory TX link that is down
@@ -374,15 +451,15 @@ module tb_mem;
   semaphore req_lock = new(1);
 
   initial begin
-    dat.la_valid  = 1'b0;
-    dat.la_pair   = 1'b0;
+    dat.la_valid        = 1'b0;
+    dat.la_pair         = 1'b0;
     dat.la_second_valid = 1'b0;
     dat.la_second_idx   = '0;
-    dat.at_valid  = 1'b0;
-    dat.lf_valid  = 1'b0;
-    dat.cd_valid  = 1'b0;
-    mem.req_valid = 1'b0;
-    rxdat.valid   = 1'b0;
+    dat.at_valid        = 1'b0;
+    dat.lf_valid        = 1'b0;
+    dat.cd_valid        = 1'b0;
+    mem.req_valid       = 1'b0;
+    rxdat.valid         = 1'b0;
   end
 
   task automatic alloc_line(input int idx, input bit reserved, input bit pair = 1'b0);
@@ -494,11 +571,7 @@ module tb_mem;
   mem_req_t issued_req[ENTRIES];
   bit       req_sent  [ENTRIES];
 
-  task automatic issue_mem_req(input int idx, input mem_req_t req);
-    req_lock.get();
-    issued_req[idx] = req;
-    req_sent[idx]   = 1'b0;
-    @(negedge clk);
+  task automatic present_mem_req(input int idx, input mem_req_t req);
     mem.req_valid         = 1'b1;
     mem.req_kind          = req.kind;
     mem.req_idx           = IDX_W'(idx);
@@ -509,6 +582,14 @@ module tb_mem;
     mem.req_resp          = req.resp;
     mem.req_resp_err      = req.resp_err;
     mem.req_receipt       = req.receipt;
+  endtask
+
+  task automatic issue_mem_req(input int idx, input mem_req_t req);
+    req_lock.get();
+    issued_req[idx] = req;
+    req_sent[idx]   = 1'b0;
+    @(negedge clk);
+    present_mem_req(idx, req);
     do @(posedge clk); while (!mem.req_ready);
     if (stall_pct == 0 && !(mem_txreq.valid && mem_txreq.flit.txn_id == TXNID_W'(idx))) begin
       fail($sformatf("request of entry %0d not presented in its accept cycle", idx));
@@ -517,6 +598,71 @@ module tb_mem;
     mem.req_valid = 1'b0;
     req_lock.put();
     while (!req_sent[idx]) @(posedge clk);
+  endtask
+
+  // The usual allocation (none for a negative entry) and the second one in
+  // one cycle. As in the tracker, the second is offered for that cycle only,
+  // and the home-bound read of its entry, when asked for, goes out beside it
+  // only if it is taken.
+  task automatic alloc_both(input int usual, input bit reserved, input int second,
+                            input bit read_now, input logic [LINE_ADDR_W-1:0] line,
+                            input int error_pct, output bit taken);
+    mem_req_t req;
+    bit       usual_done = usual < 0;
+    bit       req_driven = 1'b0;
+    bit       req_done = 1'b1;
+    la_lock.get();
+    if (read_now) req_lock.get();
+    if (usual >= 0) entry_line[usual] = {$urandom(), $urandom()};
+    entry_line[second] = {$urandom(), $urandom()};
+    @(negedge clk);
+    dat.la_valid        = usual >= 0;
+    dat.la_idx          = IDX_W'((usual < 0) ? 0 : usual);
+    dat.la_reserved     = reserved;
+    dat.la_pair         = 1'b0;
+    dat.la_second_valid = 1'b1;
+    dat.la_second_idx   = IDX_W'(second);
+    #1;
+    taken = dat.la_second_ready;
+    if (read_now && taken) begin
+      req = plan_home_read(second, line, error_pct);
+      issued_req[second] = req;
+      req_sent[second] = 1'b0;
+      present_mem_req(second, req);
+      req_driven = 1'b1;
+      req_done   = 1'b0;
+      count_early_reads++;
+    end
+
+    @(posedge clk);
+    if (dat.la_second_ready !== taken) fail("la_second_ready changed within its cycle");
+    if (taken) begin
+      line_owned[second]   = 1'b1;
+      model_valid[second]  = '0;
+      model_poison[second] = '0;
+    end
+    forever begin
+      if (!usual_done && dat.la_ready) begin
+        usual_done          = 1'b1;
+        line_owned[usual]   = 1'b1;
+        model_valid[usual]  = '0;
+        model_poison[usual] = '0;
+      end
+      if (!req_done && mem.req_ready) begin
+        req_done = 1'b1;
+        if (stall_pct == 0 && !(mem_txreq.valid && mem_txreq.flit.txn_id == TXNID_W'(second))) begin
+          fail($sformatf("request of entry %0d not presented in its accept cycle", second));
+        end
+      end
+      @(negedge clk);
+      dat.la_second_valid = 1'b0;
+      if (usual_done) dat.la_valid = 1'b0;
+      if (req_driven && req_done) mem.req_valid = 1'b0;
+      if (usual_done && req_done) break;
+      @(posedge clk);
+    end
+    if (read_now) req_lock.put();
+    la_lock.put();
   endtask
 
   // ===========================================================================
@@ -911,7 +1057,8 @@ module tb_mem;
     while (!wd_seen[idx]) @(posedge clk);
   endtask
 
-  task automatic home_read(input int idx, input logic [LINE_ADDR_W-1:0] line, input int error_pct);
+  function automatic mem_req_t plan_home_read(input int idx, input logic [LINE_ADDR_W-1:0] line,
+                                              input int error_pct);
     mem_req_t req;
     int pick = urand(0, 99);
     plan_rd_err[idx]   = RESP_ERR_OK;
@@ -935,6 +1082,11 @@ module tb_mem;
     rd_expect[idx] = 1'b1;
     rd_seen[idx] = 1'b0;
     rd_err[idx] = plan_rd_err[idx];
+    return req;
+  endfunction
+
+  task automatic home_read(input int idx, input logic [LINE_ADDR_W-1:0] line, input int error_pct);
+    mem_req_t req = plan_home_read(idx, line, error_pct);
     issue_mem_req(idx, req);
     while (!rd_seen[idx]) @(posedge clk);
   endtask
@@ -987,21 +1139,24 @@ module tb_mem;
     while (!cd_seen[idx]) @(posedge clk);
   endtask
 
-  // One random flow on one entry
-  task automatic run_flow(input int idx, input int error_pct);
+  task automatic take_line(input int idx, input bit has_line);
+    if (!has_line) alloc_line(idx, chance(20));
+  endtask
+
+  // One random flow on one entry, which may already hold its line
+  task automatic run_flow(input int idx, input int error_pct, input bit has_line = 1'b0);
     logic [LINE_ADDR_W-1:0] line = flow_line(idx);
-    case ($urandom_range(
-        5
-    ))
+    int kind = has_line ? urand(1, 5) : $urandom_range(5);
+    case (kind)
       0: dmt_read(idx);
       1: begin
-        alloc_line(idx, chance(20));
+        take_line(idx, has_line);
         home_read(idx, line, error_pct);
         comp_data(idx);
         free_line(idx);
       end
       2: begin
-        alloc_line(idx, chance(20));
+        take_line(idx, has_line);
         send_snoop_data(idx, 1'b1);
         home_read(idx, line, error_pct);
         if (chance(50)) send_snoop_data(idx, 1'b0);
@@ -1010,13 +1165,13 @@ module tb_mem;
         free_line(idx);
       end
       3: begin
-        alloc_line(idx, chance(20));
+        take_line(idx, has_line);
         send_write_data(idx, error_pct);
         memory_write(idx, line, error_pct);
         free_line(idx);
       end
       4: begin
-        alloc_line(idx, chance(20));
+        take_line(idx, has_line);
         if (chance(50)) begin
           send_snoop_data(idx, chance(50));
           send_write_data(idx, error_pct);
@@ -1029,7 +1184,7 @@ module tb_mem;
         free_line(idx);
       end
       default: begin
-        alloc_line(idx, chance(20));
+        take_line(idx, has_line);
         send_write_data(idx, error_pct);
         comp_data(idx);
         free_line(idx);
@@ -1751,6 +1906,369 @@ module tb_mem;
   endtask
 
   // ===========================================================================
+  // Second allocation port
+  // ===========================================================================
+  task automatic expect_free(input int count);
+    @(negedge clk);
+    if (lines_free != count) $fatal(1, "%0d lines free, the step needs %0d", lines_free, count);
+  endtask
+
+  // Full requester data with every granule poisoned
+  task automatic write_poisoned(input int idx);
+    wd_expect[idx] = 1'b1;
+    wd_seen[idx]   = 1'b0;
+    for (int half = 0; half < 2; half++) begin
+      dat_flit_t flit = make_flit(DAT_NON_COPY_BACK_WR_DATA, 2, idx, half, '1, random_data());
+      flit.poison  = 4'hF;
+      wd_last[idx] = flit;
+      wd_err[idx]  = RESP_ERR_OK;
+      send_rxdat(flit, 1'b1);
+    end
+    while (!wd_seen[idx]) @(posedge clk);
+  endtask
+
+  // Leaves every line full and poisoned, so that a line which keeps the
+  // byte-valid or poison bits of its last owner shows in its next CompData
+  task automatic soil_lines();
+    if (ENTRIES < DATA_LINES) $fatal(1, "soiling every line needs one entry per line");
+    for (int idx = 0; idx < DATA_LINES; idx++) alloc_line(idx, idx >= DATA_LINES - RESERVED);
+    for (int idx = 0; idx < DATA_LINES; idx++) begin
+      write_poisoned(idx);
+      if (model_poison[idx] != '1) fail("line not poisoned by its write data");
+      comp_data(idx);
+    end
+    for (int idx = 0; idx < DATA_LINES; idx++) free_line(idx);
+    expect_free(DATA_LINES);
+  endtask
+
+  // Both ports in one cycle, or the second alone, on soiled lines beside lines
+  // held with known data. Each line is filled through its own TxnID and read
+  // back with CompData.
+  task automatic case_second();
+    int held_first = DATA_LINES;
+    int held_count = 6;
+    soil_lines();
+    for (int idx = held_first; idx < held_first + held_count; idx++) begin
+      alloc_line(idx, 1'b0);
+      send_write_data(idx, 0);
+    end
+
+    for (int round = 0; round < 18; round++) begin
+      int kind = round % 3;
+      int usual = (kind == 2) ? -1 : 2 * (round % 8);
+      int second = 2 * (round % 8) + 1;
+      bit read_now = (round / 3) % 2 == 1;
+      bit taken;
+      logic [LINE_ADDR_W-1:0] usual_line = flow_line(2 * (round % 8));
+      logic [LINE_ADDR_W-1:0] second_line = flow_line(second);
+      alloc_both(usual, kind == 1, second, read_now, second_line, 0, taken);
+      if (!taken) fail($sformatf("round %0d: second line refused", round));
+      fork
+        if (usual >= 0) begin
+          send_write_data(usual, 0);
+          home_read(usual, usual_line, 0);
+          comp_data(usual);
+        end
+        begin
+          if (read_now) begin
+            while (!rd_seen[second]) @(posedge clk);
+          end else begin
+            if (round % 2 == 1) send_snoop_data(second, 1'b1);
+            home_read(second, second_line, 0);
+          end
+          comp_data(second);
+        end
+      join
+      if (usual >= 0) free_line(usual);
+      free_line(second);
+    end
+
+    for (int idx = held_first; idx < held_first + held_count; idx++) begin
+      comp_data(idx);
+      free_line(idx);
+    end
+    if (count_second_beside == 0 || count_early_reads == 0) fail("a second line case was missed");
+  endtask
+
+  // Offers the ports for up to three cycles and checks every ready against
+  // the expected one. The offer ends with the first cycle that takes a line.
+  task automatic offer_lines(input string step, input int usual, input bit reserved,
+                             input int second, input bit want_usual, input bit want_second);
+    bit done = 1'b0;
+    la_lock.get();
+    if (usual >= 0) entry_line[usual] = {$urandom(), $urandom()};
+    if (second >= 0) entry_line[second] = {$urandom(), $urandom()};
+    @(negedge clk);
+    dat.la_valid        = usual >= 0;
+    dat.la_idx          = IDX_W'((usual < 0) ? 0 : usual);
+    dat.la_reserved     = reserved;
+    dat.la_pair         = 1'b0;
+    dat.la_second_valid = second >= 0;
+    dat.la_second_idx   = IDX_W'((second < 0) ? 0 : second);
+    for (int wait_cycle = 0; wait_cycle < 3 && !done; wait_cycle++) begin
+      @(posedge clk);
+      if (usual >= 0 && dat.la_ready !== want_usual) begin
+        fail($sformatf("%s: la_ready %b, expected %b", step, dat.la_ready, want_usual));
+      end
+      if (second >= 0 && dat.la_second_ready !== want_second) begin
+        fail($sformatf("%s: second ready %b, expected %b", step, dat.la_second_ready, want_second));
+      end
+      if (usual >= 0 && dat.la_ready) begin
+        line_owned[usual]   = 1'b1;
+        model_valid[usual]  = '0;
+        model_poison[usual] = '0;
+        done                = 1'b1;
+      end
+      if (second >= 0 && dat.la_second_ready) begin
+        line_owned[second]   = 1'b1;
+        model_valid[second]  = '0;
+        model_poison[second] = '0;
+        done                 = 1'b1;
+      end
+    end
+    @(negedge clk);
+    dat.la_valid        = 1'b0;
+    dat.la_second_valid = 1'b0;
+    la_lock.put();
+  endtask
+
+  // Second ready at 4 free lines and refused at 3 and below, whatever the
+  // usual port does in the cycle
+  task automatic case_second_edge();
+    for (int idx = 0; idx < DATA_LINES - 4; idx++) alloc_line(idx, 1'b0);
+    expect_free(4);
+    offer_lines("4 free, ordinary and second", 28, 1'b0, 29, 1'b1, 1'b1);
+    expect_free(2);
+    offer_lines("2 free, ordinary and second", 30, 1'b0, 31, 1'b0, 1'b0);
+    offer_lines("2 free, second alone", -1, 1'b0, 31, 1'b0, 1'b0);
+    free_line(28);
+    expect_free(3);
+    offer_lines("3 free, second alone", -1, 1'b0, 28, 1'b0, 1'b0);
+    offer_lines("3 free, ordinary and second", 28, 1'b0, 30, 1'b1, 1'b0);
+    expect_free(2);
+    free_line(28);
+    expect_free(3);
+    offer_lines("3 free, reserved and second", 32, 1'b1, 30, 1'b1, 1'b0);
+    expect_free(2);
+    free_line(32);
+    free_line(29);
+    expect_free(4);
+    offer_lines("4 free, second alone", -1, 1'b0, 29, 1'b0, 1'b1);
+    expect_free(3);
+    offer_lines("3 free after a second, second alone", -1, 1'b0, 30, 1'b0, 1'b0);
+    free_line(29);
+    expect_free(4);
+    offer_lines("4 free, reserved and second", 32, 1'b1, 29, 1'b1, 1'b1);
+    expect_free(2);
+    offer_lines("2 free, reserved and second", 33, 1'b1, 30, 1'b1, 1'b0);
+    offer_lines("1 free, reserved and second", 34, 1'b1, 30, 1'b1, 1'b0);
+    expect_free(0);
+    offer_lines("no line free, second alone", -1, 1'b0, 30, 1'b0, 1'b0);
+
+    // Every line written and read back through its own entry
+    for (int idx = 0; idx < ENTRIES; idx++) begin
+      if (line_owned[idx]) begin
+        send_write_data(idx, 0);
+        comp_data(idx);
+      end
+    end
+    for (int idx = 0; idx < ENTRIES; idx++) if (line_owned[idx]) free_line(idx);
+    expect_free(DATA_LINES);
+
+    // A second line taken with more lines free, read on its own entry
+    alloc_line(0, 1'b0);
+    offer_lines("31 free, second alone", -1, 1'b0, 1, 1'b0, 1'b1);
+    home_read(1, flow_line(1), 0);
+    comp_data(1);
+    free_line(1);
+    free_line(0);
+  endtask
+
+  // One cycle of allocations and a release on the ports, each expected to be
+  // taken. A negative entry leaves its port idle.
+  task automatic step_lines(input string step, input int usual, input bit pair, input int second,
+                            input int freed);
+    @(negedge clk);
+    dat.la_valid        = usual >= 0;
+    dat.la_idx          = IDX_W'((usual < 0) ? 0 : usual);
+    dat.la_reserved     = 1'b0;
+    dat.la_pair         = pair;
+    dat.la_second_valid = second >= 0;
+    dat.la_second_idx   = IDX_W'((second < 0) ? 0 : second);
+    dat.lf_valid        = freed >= 0;
+    dat.lf_idx          = IDX_W'((freed < 0) ? 0 : freed);
+    if (freed >= 0) line_owned[freed] = 1'b0;
+    @(posedge clk);
+    if (usual >= 0 && !dat.la_ready) fail($sformatf("%s: usual allocation refused", step));
+    if (second >= 0 && !dat.la_second_ready) fail($sformatf("%s: second allocation refused", step));
+    if (usual >= 0) line_owned[usual] = 1'b1;
+    if (second >= 0) line_owned[second] = 1'b1;
+  endtask
+
+  task automatic idle_lines();
+    @(negedge clk);
+    dat.la_valid        = 1'b0;
+    dat.la_pair         = 1'b0;
+    dat.la_second_valid = 1'b0;
+    dat.lf_valid        = 1'b0;
+  endtask
+
+  // lines_spare in the three cycles after the last step
+  task automatic expect_spare(input string step, input bit [2:0] want);
+    idle_lines();
+    for (int after = 0; after < 3; after++) begin
+      @(posedge clk);
+      if (dat.lines_spare !== want[2-after]) begin
+        fail($sformatf(
+             "%s: lines_spare %b in cycle %0d, expected %b",
+             step,
+             dat.lines_spare,
+             after + 1,
+             want[2-after]
+             ));
+      end
+    end
+  endtask
+
+  // lines_spare around 16 free lines, one cycle behind the count
+  task automatic case_spare();
+    int rises;
+    int falls;
+    la_lock.get();
+    lf_lock.get();
+    for (int idx = 0; idx < 15; idx++) step_lines("fill", idx, 1'b0, -1, -1);
+    expect_spare("17 free", 3'b111);
+    expect_free(17);
+    rises = count_spare_rises;
+    falls = count_spare_falls;
+
+    step_lines("17 to 16", 15, 1'b0, -1, -1);
+    expect_spare("17 to 16", 3'b111);
+    step_lines("16 to 15", 16, 1'b0, -1, -1);
+    expect_spare("16 to 15", 3'b100);
+    step_lines("15 to 16", -1, 1'b0, -1, 16);
+    expect_spare("15 to 16", 3'b011);
+
+    // One cycle at 15 between two cycles at 16
+    step_lines("16 to 15 for a cycle", 16, 1'b0, -1, -1);
+    step_lines("15 back to 16", -1, 1'b0, -1, 16);
+    expect_spare("one cycle at 15", 3'b011);
+
+    // Allocation and release in one cycle keep 16
+    step_lines("16 held through a swap", 16, 1'b0, -1, 15);
+    expect_spare("16 held through a swap", 3'b111);
+    step_lines("16 to 17", -1, 1'b0, -1, 16);
+    expect_spare("16 to 17", 3'b111);
+
+    // Two lines in one cycle, on both ports and as a pair
+    step_lines("17 to 15 on both ports", 15, 1'b0, 16, -1);
+    expect_spare("17 to 15 on both ports", 3'b100);
+    step_lines("15 to 16", -1, 1'b0, -1, 15);
+    step_lines("16 to 17", -1, 1'b0, -1, 16);
+    expect_spare("15 to 17 over two cycles", 3'b111);
+    step_lines("17 to 15 by a pair", 15, 1'b1, -1, -1);
+    expect_spare("17 to 15 by a pair", 3'b100);
+    step_lines("15 to 17 by a pair", -1, 1'b0, -1, 15);
+    expect_spare("15 to 17 by a pair", 3'b011);
+    expect_free(17);
+
+    for (int idx = 0; idx < 15; idx++) step_lines("drain", -1, 1'b0, -1, idx);
+    idle_lines();
+    lf_lock.put();
+    la_lock.put();
+    if (count_spare_rises - rises < 4 || count_spare_falls - falls < 4) begin
+      fail($sformatf(
+           "lines_spare rose %0d and fell %0d times",
+           count_spare_rises - rises,
+           count_spare_falls - falls
+           ));
+    end
+  endtask
+
+  // Random traffic on both ports. The usual entry of a worker runs the flows
+  // of the random test or an atomic on a line pair, and the second entry reads
+  // through the home as the early read of a miss does.
+  task automatic run_second_read(input int second, input logic [LINE_ADDR_W-1:0] line,
+                                 input bit read_now, input int error_pct);
+    if (read_now) begin
+      while (!rd_seen[second]) @(posedge clk);
+    end else begin
+      if (chance(30)) send_snoop_data(second, 1'b1);
+      home_read(second, line, error_pct);
+    end
+    comp_data(second);
+    if (chance(30)) memory_write(second, line, error_pct);
+    free_line(second);
+  endtask
+
+  // The two entries of a worker take turns. Under Verilator a fork inside a
+  // task that several workers run at once sees the arguments of the last
+  // caller in every branch.
+  task automatic run_dual(input int usual, input int second, input int error_pct);
+    bit with_usual = chance(70);
+    bit read_now = chance(50);
+    bit usual_first = chance(50);
+    bit taken;
+    logic [LINE_ADDR_W-1:0] line = flow_line(second);
+    alloc_both(with_usual ? usual : -1, chance(20), second, read_now, line, error_pct, taken);
+    if (with_usual && usual_first) run_flow(usual, error_pct, 1'b1);
+    if (!taken) begin
+      alloc_line(second, 1'b0);
+      read_now = 1'b0;
+    end
+    run_second_read(second, line, read_now, error_pct);
+    if (with_usual && !usual_first) run_flow(usual, error_pct, 1'b1);
+  endtask
+
+  // Workers pause between flows in alternate phases, so that the free count
+  // swings between a full buffer and more than half of it free
+  int dual_gap;
+
+  task automatic run_dual_worker(input int usual, input int second, input int count,
+                                 input int error_pct);
+    while (flows_started < count) begin
+      int kind;
+      repeat (urand(0, dual_gap)) @(posedge clk);
+      flows_started++;
+      kind = urand(0, 7);
+      case (kind)
+        0: run_flow(usual, error_pct);
+        1: run_atomic(usual);
+        default: run_dual(usual, second, error_pct);
+      endcase
+    end
+  endtask
+
+  task automatic case_second_random(input int count, input int error_pct);
+    flows_started = 0;
+    dual_gap = 0;
+    fork
+      while (flows_started < count) begin
+        repeat (400) @(posedge clk);
+        dual_gap = (dual_gap == 0) ? 150 : 0;
+      end
+    join_none
+    for (int worker = 0; worker < ENTRIES / 2; worker++) begin
+      automatic int usual = 2 * worker;
+      fork
+        run_dual_worker(usual, usual + 1, count, error_pct);
+      join_none
+    end
+    wait fork;
+    $display("second lines %0d taken (%0d beside the usual port, %0d with their read), %0d refused",
+             count_second_taken, count_second_beside, count_early_reads, count_second_refused);
+    $display("pairs %0d, lines_spare rose %0d and fell %0d times", count_pairs, count_spare_rises,
+             count_spare_falls);
+    if (count_second_taken == 0 || count_second_beside == 0 || count_early_reads == 0
+        || count_pairs == 0 || count_spare_falls == 0) begin
+      fail("random traffic missed a kind of allocation or the spare flag edge");
+    end
+    if (ENTRIES > DATA_LINES && count_second_refused == 0) begin
+      fail("random traffic never ran the buffer down to the second port limit");
+    end
+  endtask
+
+  // ===========================================================================
   // Line full reports
   // ===========================================================================
   int full_cycle[ENTRIES];
@@ -1848,11 +2366,12 @@ module tb_mem;
       comp_expect[idx]    = 1'b0;
       cd_expect[idx]      = 1'b0;
     end
-    dat.la_valid  = 1'b0;
-    dat.lf_valid  = 1'b0;
-    dat.cd_valid  = 1'b0;
-    mem.req_valid = 1'b0;
-    rxdat.valid   = 1'b0;
+    dat.la_valid        = 1'b0;
+    dat.la_second_valid = 1'b0;
+    dat.lf_valid        = 1'b0;
+    dat.cd_valid        = 1'b0;
+    mem.req_valid       = 1'b0;
+    rxdat.valid         = 1'b0;
     rx_queue.delete();
     rx_pushed = 0;
     rx_driven = 0;
@@ -1935,22 +2454,26 @@ module tb_mem;
     repeat (2) @(posedge clk);
 
     case (test_name)
-      "reads":       case_reads();
-      "writes":      case_writes();
-      "merge":       case_merge();
-      "merge_nderr": case_merge_nderr();
-      "wdata_held":  case_wdata_held();
-      "errors":      case_errors();
-      "unknown":     case_unknown();
-      "err_events":  case_err_events();
-      "both_ports":  case_both_ports();
-      "early_read":  case_early_read();
-      "full":        case_full_buffer();
-      "reset":       case_reset();
-      "atomic":      case_atomic();
-      "line_full":   case_line_full();
-      "random":      run_random(flows, 12, 5);
-      default:       $fatal(1, "unknown test %s", test_name);
+      "reads":         case_reads();
+      "writes":        case_writes();
+      "merge":         case_merge();
+      "merge_nderr":   case_merge_nderr();
+      "wdata_held":    case_wdata_held();
+      "errors":        case_errors();
+      "unknown":       case_unknown();
+      "err_events":    case_err_events();
+      "both_ports":    case_both_ports();
+      "early_read":    case_early_read();
+      "full":          case_full_buffer();
+      "reset":         case_reset();
+      "atomic":        case_atomic();
+      "line_full":     case_line_full();
+      "random":        run_random(flows, 12, 5);
+      "second":        case_second();
+      "second_edge":   case_second_edge();
+      "spare":         case_spare();
+      "second_random": case_second_random(flows, 5);
+      default:         $fatal(1, "unknown test %s", test_name);
     endcase
 
     repeat (50) @(posedge clk);
@@ -1965,6 +2488,7 @@ module tb_mem;
     if (cd_queue.size() != 0) fail("CompData still expected");
     if (snf_writes.size() != 0) fail("memory write data still expected");
     if (dut.u_alloc.free_count != DATA_LINES) fail("data lines leaked");
+    if (lines_free != DATA_LINES) fail($sformatf("%0d lines free in the model", lines_free));
     $display("%s: %0d CompData flits, %0d write flits, %0d events, %0d errors logged, %0d cycles",
              test_name, count_cd_flits, count_wr_flits, count_events, count_errs, cycle);
     foreach (count_held[port]) $display("  %s held off %0d cycles", port, count_held[port]);
