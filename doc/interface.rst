@@ -1941,8 +1941,8 @@ SN-F               Discard every transaction from this slice, unfinished
 
 The targets of the specification are listed below. The tests measure them at
 full size with DMT and DCT enabled, link credits returned within 8 cycles and
-snoops answered within 8 cycles. The filter-miss latency is measured at both
-sizes in sets that have an invalid way and in full sets, whose victim is held
+snoops answered within 8 cycles. The filter-miss latency is measured in sets
+that have an invalid way, and at both sizes in full sets, whose victim is held
 in UC by one RN-F or in SC by two.
 
 .. list-table::
@@ -2041,8 +2041,8 @@ The unit test trk_full_stream_mesh4 (make test) runs the tracker at full size
 with these delays and one read per cycle into full sets, and measured 83
 request entries, 19 back-invalidation entries and 18 data lines in use, within
 every pool. The arithmetic gives 74, 16 and 14 at a rate of 1.0. The stream
-has no idle cycle, so the few reads that go through the home while its first
-sets fill up leave a delay that its steady state never makes up.
+has no idle cycle, so the few reads that go through the home when it first
+meets full sets leave a delay that its steady state never makes up.
 top_accept_rate_full_filter accepts a read in every cycle with these partner
 rates.
 

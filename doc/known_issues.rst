@@ -14,8 +14,7 @@ dv/tests/known_failures.txt, so that make test reports them without failing.
 
 No test of the suite fails, and dv/tests/known_failures.txt names none. Every
 target of the slice's section 14 and every figure of the node's section 13 is
-met, except the idle latency of a filter miss that takes a valid victim, which
-no test measures (section 3).
+met.
 Full-size synthesis meets the clock for both blocks by the path report and the
 layout estimate, but the placed-wire timing run of the slice misses it
 (section 3). No data corruption or hang is known while the partners keep the
@@ -83,17 +82,6 @@ been made (section 4).
 The DVM node meets the clock at full size with +368 ps by the path report
 and +181 ps by the layout estimate (make synth FLOW_TOP=bh_dvm). make sta
 times the slice only.
-
-The idle latency of a filter miss (specification section 14, 6 cycles or
-less) is missed when the miss takes a valid victim. top_latency_idle looks up
-sets that have an invalid way and measures 6 cycles. A miss that takes a valid
-victim sends its ReadNoSnp only after its back-invalidation has ended, which is
-later than cycle 6, since the back-invalidation's first snoop leaves in cycle 6
-(specification section 6). No test of the suite measures that latency. The
-victim way keeps its line until every holder has answered and dirty data is in
-memory. It is then handed to the request, whose filter write and ReadNoSnp
-follow (specification section 5.10), so that the filter lists the requester
-before data can reach it.
 
 The blocks depart from the plans of their architectures in the places given
 below.
@@ -334,6 +322,31 @@ reasoning. None fails a test.
      - The tracker proofs tie the data buffer's line full report to 0, so
        they do not cover the WriteUniquePtl opcode choice.
      - The report is checked by mem_line_full and the top-level tests.
+   * - loaded latency of a read with a valid victim
+     - While DMT is enabled, a read that takes a valid victim with fewer than
+       16 data lines free waits for its back-invalidation, so its ReadNoSnp
+       leaves after cycle 6. At the acceptance rate of a warm filter nearly
+       every read does so (specification section 14.1). No target sets the
+       latency of a loaded slice, and no test measures it.
+     - Reading through the home for every such miss costs a data line and
+       two memory DAT flits per read, which would halve the acceptance rate.
+   * - responses before the filter write
+     - After the way is handed over, the Comp of a CleanUnique or MakeUnique
+       and a DMT ReadNoSnp can leave before the request's filter write has
+       been queued, as for a miss into an invalid way. Only the CompData of
+       an early read waits for that write. The requester cannot hold the
+       line before the write is queued, because the flit takes at least a
+       cycle through its output register and the mesh, but no assertion
+       states it.
+     - Found by the tracker unit tests of the early read, whose checker
+       counts these cases (trk_full_early_random).
+   * - occupancy of a read stream into full sets
+     - At one read per cycle into full sets trk_full_stream_mesh4 uses 83
+       request entries, against 84 in the shared pool, after the few reads
+       that go through the home when the stream first meets full sets
+       (specification section 14.1). The stream was not measured at the 0.95
+       reads per cycle of the target.
+     - The stream has no idle cycle, so that delay is never made up.
    * - DVM one-cycle reset test
      - dvm_d4_reset_one_cycle does not raise LINKACTIVEREQ in the first cycle
        after its reset, because the node's link comes up later in that test.

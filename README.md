@@ -203,7 +203,7 @@ Missed targets and failing tests are listed in `doc/known_issues.rst`.
 
 | Target                                                      | Goal            | Measured                         | Measured by |
 |-------------------------------------------------------------|-----------------|----------------------------------|-------------|
-| Accepted ReadShared to ReadNoSnp, filter miss, idle          | 6 cycles or less | 6 cycles from the RXREQ flit to MEM_TXREQFLITV, in sets with an invalid way. Missed, and not measured, for a miss that takes a valid victim (`doc/known_issues.rst`) | `make test` (top_latency_idle) |
+| Accepted ReadShared to ReadNoSnp, filter miss, idle          | 6 cycles or less | 6 cycles from the RXREQ flit to MEM_TXREQFLITV, in sets with an invalid way, and 6 cycles at both sizes in full sets whose victim is in UC at one RN-F or in SC at two | `make test` (top_latency_idle, top_latency_victim, top_latency_victim_red) |
 | Accepted ReadShared to forwarded snoop, single-owner hit, idle | 6 cycles or less | 6 cycles from the RXREQ flit to TXSNPFLITV | `make test` (top_latency_idle) |
 | New request accepted, address-disjoint reads, memory latency 40, filter empty | 95% of cycles | 100% (four requesters) | `make test` (top_accept_rate_empty) |
 | The same with every filter way valid                         | 95% of cycles   | 100%, 1.0 evicting reads completed per cycle | `make test` (top_accept_rate_full_filter) |
