@@ -20,12 +20,12 @@ typedef struct {
 } retry_wait_t;
 
 // An early read and the first snoop of its back-invalidation leave through
-// separate queues, so they may be this many cycles apart
-localparam longint PAIR_WINDOW = 32;
+// separate queues. The snoop may lead the read by up to this many cycles.
+localparam longint PAIR_WINDOW = 128;
 // A request reaches its first snoop no sooner than on an idle slice
 localparam longint MISS_LEAD = 6;
-// Back-invalidations kept per filter set for the pairing
-localparam int BI_HISTORY = 64;
+// Back-invalidations and early reads kept per filter set for the pairing
+localparam int SET_HISTORY = 64;
 
 class bh_ref_home;
 
@@ -78,6 +78,8 @@ class bh_ref_home;
   logic        [31:0] ctrl_prev;
   longint             ctrl_cycle;
   ref_ctx             bi_recent[int][$];
+  ref_ctx             read_recent[int][$];
+  ref_ctx             early_suspects[$];
 
   function new(int rnfs, int requests, int back_invals, int sets);
     num_rnf    = rnfs;
@@ -268,6 +270,7 @@ class bh_ref_home;
   // ===========================================================================
   function void handle(ref_msg m);
     now = m.cycle;
+    if (early_suspects.size() > 0) resolve_suspects(0);
     if (trace && m.chan != CH_CTRL && m.chan != CH_RESET)
       $display("REF trace %0d %s", now, m.text());
     case (m.chan)
@@ -319,6 +322,8 @@ class bh_ref_home;
     ctrl_prev  = 32'h7;
     ctrl_cycle = now;
     bi_recent.delete();
+    read_recent.delete();
+    early_suspects.delete();
   endfunction
 
   // ===========================================================================
@@ -643,89 +648,106 @@ class bh_ref_home;
   // ---------------------------------------------------------------------------
   // A read that misses and takes a valid victim sends a home-bound ReadNoSnp
   // beside the first SnpCleanInvalid of the back-invalidation, and binds to its
-  // request only at CompData. The two leave through separate queues, so the
-  // model pairs the ReadNoSnp of a line that the filter does not hold with the
-  // closest unpaired back-invalidation of the same filter set whose first snoop
-  // is at most PAIR_WINDOW cycles away. A snoop that leaves first is paired at
-  // the ReadNoSnp, one that leaves later at the binding. A pair is exact when no
-  // other back-invalidation of the set started in the window.
-  function void pair(ref_ctx read, ref_ctx back_inval);
-    int     others = 0;
-    longint gap = read.first_cycle - back_inval.first_cycle;
-
-    // With DMT off a miss into an invalid way may read beside the back-invalidation
-    // of a CleanUnique or MakeUnique of its set
-    foreach (open_reqs[k]) begin
-      if (may_allocate(open_reqs[k]) && !allocating_read(open_reqs[k]) &&
-          set_of(open_reqs[k].line) == read.set_index)
-        others++;
-    end
-    read.victim       = back_inval;
-    read.victim_alt   = others > 0;
-    back_inval.reader = read;
-    if (gap < 0) gap = -gap;
-    if (gap > early_gap_max) early_gap_max = gap;
+  // request only at CompData. The two leave through separate queues, so at the
+  // binding the model pairs the ReadNoSnp, sent for a line the filter did not
+  // hold, with an unpaired back-invalidation of the same filter set that started
+  // at most PAIR_WINDOW cycles before it or at any time after it. Finished
+  // back-invalidations are taken first, then the closest in time.
+  function void remember(ref ref_ctx recent[int][$], ref_ctx ctx);
+    if (!recent.exists(ctx.set_index)) recent[ctx.set_index] = {};
+    recent[ctx.set_index].push_back(ctx);
+    if (recent[ctx.set_index].size() > SET_HISTORY) void'(recent[ctx.set_index].pop_front());
   endfunction
 
-  // Closest unpaired back-invalidation of the set, none later than `latest`
-  function ref_ctx pair_candidate(ref_ctx read, longint latest);
-    ref_ctx best = null;
-    ref_ctx candidate;
-    longint gap;
-    longint best_gap = PAIR_WINDOW + 1;
-    if (!bi_recent.exists(read.set_index)) return null;
-    foreach (bi_recent[read.set_index][i]) begin
-      candidate = bi_recent[read.set_index][i];
-      if (candidate.reader != null || candidate.first_cycle > latest) continue;
-      gap = read.first_cycle - candidate.first_cycle;
-      if (gap < 0) gap = -gap;
-      if (gap < best_gap) begin
-        best     = candidate;
-        best_gap = gap;
-      end
-    end
-    return best;
+  function longint distance(longint a, longint b);
+    return (a > b) ? a - b : b - a;
   endfunction
 
+  // With DMT off a miss into an invalid way may read beside the back-invalidation
+  // of a CleanUnique or MakeUnique of its set, so such a pair is never exact
   function void bi_started(ref_ctx ctx);
     ctx.set_index   = set_of(ctx.line);
     ctx.first_cycle = now;
-    if (!bi_recent.exists(ctx.set_index)) bi_recent[ctx.set_index] = {};
-    bi_recent[ctx.set_index].push_back(ctx);
-    if (bi_recent[ctx.set_index].size() > BI_HISTORY) void'(bi_recent[ctx.set_index].pop_front());
+    ctx.victim_alt  = 0;
+    foreach (open_reqs[k]) begin
+      if (may_allocate(open_reqs[k]) && !allocating_read(open_reqs[k]) &&
+          set_of(open_reqs[k].line) == ctx.set_index)
+        ctx.victim_alt = 1;
+    end
+    remember(bi_recent, ctx);
   endfunction
 
   function void early_read_sent(ref_ctx ctx);
-    ref_ctx back_inval;
-    if (ctx.req != null || ctx.back_inval || ctx.start_cycle >= 0 || ctx.victim != null) return;
+    if (ctx.req != null || ctx.back_inval || ctx.start_cycle >= 0) return;
     if (line_of(ctx.line).sf_valid) return;
     ctx.set_index   = set_of(ctx.line);
     ctx.first_cycle = now;
-    back_inval      = pair_candidate(ctx, now);
-    if (back_inval != null) pair(ctx, back_inval);
+    remember(read_recent, ctx);
   endfunction
 
-  // Only a read that allocates keeps a pair
+  // Only a read that allocates takes a pair
   function void early_read_bound(ref_ctx ctx);
-    ref_ctx back_inval;
-    if (ctx.set_index < 0) return;
-    if (!allocating_read(ctx.req)) begin
-      if (ctx.victim != null) ctx.victim.reader = null;
-      ctx.victim = null;
-      return;
+    ref_ctx best = null;
+    ref_ctx candidate;
+    longint gap;
+
+    if (ctx.set_index < 0 || ctx.back_inval || !allocating_read(ctx.req)) return;
+    if (!bi_recent.exists(ctx.set_index)) return;
+    foreach (bi_recent[ctx.set_index][i]) begin
+      candidate = bi_recent[ctx.set_index][i];
+      if (candidate.reader != null || candidate.first_cycle < ctx.first_cycle - PAIR_WINDOW)
+        continue;
+      if (best == null || (candidate.done && !best.done) ||
+          (candidate.done == best.done && distance(candidate.first_cycle, ctx.first_cycle) <
+                                          distance(best.first_cycle, ctx.first_cycle)))
+        best = candidate;
     end
-    if (ctx.victim != null) return;
-    back_inval = pair_candidate(ctx, ctx.first_cycle + PAIR_WINDOW);
-    if (back_inval != null) pair(ctx, back_inval);
+    if (best == null) return;
+    ctx.victim  = best;
+    best.reader = ctx;
+    gap = distance(best.first_cycle, ctx.first_cycle);
+    if (gap > early_gap_max) early_gap_max = gap;
   endfunction
 
-  function bit early_pair_exact(ref_ctx ctx);
-    int starts = 0;
-    if (ctx.victim == null || !bi_recent.exists(ctx.set_index)) return 0;
-    foreach (bi_recent[ctx.set_index][i]) begin
-      if (bi_recent[ctx.set_index][i].first_cycle >= ctx.first_cycle - PAIR_WINDOW) starts++;
+  // A CompData sent before the victim's back-invalidation ended is an error once
+  // the window around the pair has closed with no other back-invalidation or
+  // early read of the set in it. Until then it may belong to another pair.
+  function bit suspect_window(ref_ctx ctx, output longint low, output longint high);
+    low  = ((ctx.first_cycle < ctx.victim.first_cycle) ? ctx.first_cycle
+                                                        : ctx.victim.first_cycle) - PAIR_WINDOW;
+    high = ((ctx.first_cycle > ctx.victim.first_cycle) ? ctx.first_cycle
+                                                        : ctx.victim.first_cycle) + PAIR_WINDOW;
+    return now > high;
+  endfunction
+
+  function void resolve_suspects(bit at_end);
+    ref_ctx ctx;
+    longint low;
+    longint high;
+    int     starts;
+    int     reads;
+
+    for (int i = early_suspects.size() - 1; i >= 0; i--) begin
+      ctx = early_suspects[i];
+      if (!suspect_window(ctx, low, high) && !at_end) continue;
+      early_suspects.delete(i);
+      starts = 0;
+      reads  = 0;
+      foreach (bi_recent[ctx.set_index][k]) begin
+        if (bi_recent[ctx.set_index][k].first_cycle inside {[low : high]}) starts++;
+      end
+      foreach (read_recent[ctx.set_index][k]) begin
+        if (read_recent[ctx.set_index][k].first_cycle inside {[low : high]}) reads++;
+      end
+      if (starts == 1 && reads == 1 &&
+          !(ctx.victim.victim_alt && ctrl_may(CTRL_DMT_EN, 0, ctx.req)))
+        mismatch(G_ORDER, ctx.text(), "CompData of an early read before its victim way is free",
+                 $sformatf("every snoop answer and the memory Comp of %s first",
+                           ctx.victim.text()), $sformatf("CompData at cycle %0d",
+                                                         ctx.early_data_cycle));
+      else note(ctx.text(), {"CompData ahead of a back-invalidation that may not be its own: ",
+                             ctx.victim.text()});
     end
-    return starts == 1 && !(ctx.victim_alt && ctrl_may(CTRL_DMT_EN, 0, ctx.req));
   endfunction
 
   // A read that allocates binds to its request only after its own back-invalidation
@@ -1691,13 +1713,9 @@ class bh_ref_home;
     if (!ctx.decided)
       mismatch(G_ORDER, ctx.text(), "CompData before every snoop response", "responses first",
                m.text());
-    if (ctx.victim != null && !ctx.victim.done) begin
-      if (early_pair_exact(ctx))
-        mismatch(G_ORDER, ctx.text(), "CompData of an early read before its victim way is free",
-                 "every snoop answer and the memory Comp of the victim first", {
-                 ctx.victim.text(), ", missing", missing(ctx.victim)});
-      else note(ctx.text(), {"CompData ahead of a back-invalidation that may not be its own: ",
-                             ctx.victim.text()});
+    if (ctx.victim != null && !ctx.victim.done && ctx.early_data_cycle < 0) begin
+      ctx.early_data_cycle = now;
+      early_suspects.push_back(ctx);
     end
 
     if (ctx.kind == K_ATOMIC) begin
@@ -2041,6 +2059,7 @@ class bh_ref_home;
   // End of test
   // ===========================================================================
   function void drain_check();
+    resolve_suspects(1);
     foreach (open_reqs[k]) begin
       if (open_reqs[k].status == RQ_PENDING)
         mismatch(G_DRAIN, open_reqs[k].text(), "request never answered", "a response or RetryAck",

@@ -451,6 +451,7 @@ package bh_ref_pkg;
     ref_ctx          victim;
     bit              victim_alt;
     ref_ctx          reader;
+    longint          early_data_cycle;
     bit              done;
 
     function new(int id, bit bi);
@@ -462,6 +463,7 @@ package bh_ref_pkg;
       first_cycle   = -1;
       victim        = null;
       reader        = null;
+      early_data_cycle = -1;
       read_data     = new();
       data_sent     = new();
       wdata         = new();
