@@ -13,6 +13,7 @@ class bh_tb_mem_op;
   // Writes
   int              dbid;
   bit              split;
+  int              comp_wait = -1;
   int              beats;
   bit [1:0]        halves_seen;
   line_mask_t      be;
@@ -50,6 +51,11 @@ class bh_tb_snf;
   // flipped in the read data
   logic [1:0]      force_write_err[line_t];
   int              force_read_check[line_t];
+
+  // Comp of the next write of a line sent this many cycles after its data
+  // lands, and the cycle each line's last write Comp was due
+  int              force_comp_delay[line_t];
+  longint unsigned comp_due[line_t];
 
   // Statistics
   int unsigned     read_count;
@@ -101,6 +107,7 @@ class bh_tb_snf;
     next_dbid = 0;
     force_write_err.delete();
     force_read_check.delete();
+    force_comp_delay.delete();
     cfg.forget_injected();
   endfunction
 
@@ -253,12 +260,18 @@ class bh_tb_snf;
         op.split     = $urandom_range(99) < cfg.mem_comp_split_pct;
         op.error     = write_error(line);
         if (op.error != RESP_ERR_OK) op.split = $urandom_range(1);
+        if (force_comp_delay.exists(line)) begin
+          op.split     = 1;
+          op.comp_wait = force_comp_delay[line];
+          force_comp_delay.delete(line);
+        end
         writes[op.dbid] = op;
         line_order[line].push_back(op);
         if (op.split) begin
           queue_rsp(RSP_DBID_RESP, flit, op.dbid, $urandom_range(6, 1));
         end else begin
           queue_rsp(RSP_COMP_DBID_RESP, flit, op.dbid, $urandom_range(6, 1), op.error);
+          comp_due[line] = rsp_due_cycle[$];
           note_write_error(op);
         end
       end
@@ -440,7 +453,9 @@ class bh_tb_snf;
     write_log.push_back(op);
     if (write_log.size() > 256) void'(write_log.pop_front());
     if (op.split) begin
-      queue_rsp(RSP_COMP, op.req, op.dbid, $urandom_range(10, 2), op.error);
+      queue_rsp(RSP_COMP, op.req, op.dbid, (op.comp_wait >= 0) ? op.comp_wait
+                                                                : $urandom_range(10, 2), op.error);
+      comp_due[op.line] = rsp_due_cycle[$];
       note_write_error(op);
     end
     writes.delete(op.dbid);
