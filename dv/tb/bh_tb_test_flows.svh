@@ -16,7 +16,7 @@
       "wuptl_full_be":         run_wuptl_full_be();
       "wuptl_full_cover":      run_wuptl_full_cover();
       "mem_wdata_fields":      run_mem_wdata_fields();
-      default:                 found = 0;
+      default:                 run_early_test(name, found);
     endcase
   endtask
 
@@ -1017,3 +1017,5 @@
       expect_back_invalidation(bi_before, "dirty victim");
     end
   endtask
+
+  `include "bh_tb_test_early.svh"
