@@ -689,12 +689,14 @@ class bh_ref_home;
   function void early_read_bound(ref_ctx ctx);
     ref_ctx best = null;
     ref_ctx candidate;
+    ref_ctx starts[$];
     longint gap;
 
     if (ctx.set_index < 0 || ctx.back_inval || !allocating_read(ctx.req)) return;
     if (!bi_recent.exists(ctx.set_index)) return;
-    foreach (bi_recent[ctx.set_index][i]) begin
-      candidate = bi_recent[ctx.set_index][i];
+    starts = bi_recent[ctx.set_index];
+    foreach (starts[i]) begin
+      candidate = starts[i];
       if (candidate.reader != null || candidate.first_cycle < ctx.first_cycle - PAIR_WINDOW)
         continue;
       if (best == null || (candidate.done && !best.done) ||
@@ -722,6 +724,7 @@ class bh_ref_home;
 
   function void resolve_suspects(bit at_end);
     ref_ctx ctx;
+    ref_ctx seen[$];
     longint low;
     longint high;
     int     starts;
@@ -733,12 +736,11 @@ class bh_ref_home;
       early_suspects.delete(i);
       starts = 0;
       reads  = 0;
-      foreach (bi_recent[ctx.set_index][k]) begin
-        if (bi_recent[ctx.set_index][k].first_cycle inside {[low : high]}) starts++;
-      end
-      foreach (read_recent[ctx.set_index][k]) begin
-        if (read_recent[ctx.set_index][k].first_cycle inside {[low : high]}) reads++;
-      end
+      seen = bi_recent[ctx.set_index];
+      foreach (seen[k]) if (seen[k].first_cycle inside {[low : high]}) starts++;
+      seen.delete();
+      if (read_recent.exists(ctx.set_index)) seen = read_recent[ctx.set_index];
+      foreach (seen[k]) if (seen[k].first_cycle inside {[low : high]}) reads++;
       if (starts == 1 && reads == 1 &&
           !(ctx.victim.victim_alt && ctrl_may(CTRL_DMT_EN, 0, ctx.req)))
         mismatch(G_ORDER, ctx.text(), "CompData of an early read before its victim way is free",
