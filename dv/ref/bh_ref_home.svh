@@ -41,6 +41,7 @@ class bh_ref_home;
   logic        [ 6:0] snf_id;
   bit                 enabled           [ G_NUM];
   bit                 trace;
+  bit                 self_test;
 
   // ---------------------------------------------------------------------------
   // Counters
@@ -104,8 +105,13 @@ class bh_ref_home;
                          string seen);
     if (!enabled[group]) return;
     n_errors++;
-    $error("REF %s cycle %0d: %s: %s: expected %s, seen %s", group.name(), now, who, what,
-           expected, seen);
+    // The checker's own test counts the mismatches it provokes
+    if (self_test)
+      $display("REF %s cycle %0d: %s: %s: expected %s, seen %s", group.name(), now, who, what,
+               expected, seen);
+    else
+      $error("REF %s cycle %0d: %s: %s: expected %s, seen %s", group.name(), now, who, what,
+             expected, seen);
   endfunction
 
   function void note(string who, string what);
