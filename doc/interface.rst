@@ -1139,8 +1139,10 @@ is pinned, the request waits (section 7).
 
 A read (ReadShared, ReadClean or ReadUnique) that takes a valid victim does
 not wait for the way before it reads memory. It takes a data line and sends a
-home-bound ReadNoSnp in the same cycle as the first snoop of the
-back-invalidation (section 6). The data waits in the buffer, and CompData
+home-bound ReadNoSnp at once, on an idle slice in the same cycle as the first
+snoop of the back-invalidation (section 6). Under load the ReadNoSnp can wait
+for the memory port or a data line, and the snoop for TXSNP, independently of
+each other. The data waits in the buffer, and CompData
 leaves only after the way has been rewritten with R present, so R never holds
 the line before the filter lists it. While CTRL.DMT_EN is 1, a read reads
 through the home in this way only when at least 16 data lines (DATA_LINES / 2)
