@@ -23,9 +23,11 @@ interface bh_dat_if #(
   // At least half of the data lines free, registered
   logic                 lines_spare;
 
-  // Data line release
+  // Data line release, and a second one in the same cycle for another entry
   logic                 lf_valid;
   logic [IDX_W-1:0]     lf_idx;
+  logic                 lf_second_valid;
+  logic [IDX_W-1:0]     lf_second_idx;
 
   // CompData from the buffer, transfer on cd_valid && cd_ready
   logic                 cd_valid;
@@ -83,6 +85,8 @@ interface bh_dat_if #(
       input lines_spare,
       output lf_valid,
       output lf_idx,
+      output lf_second_valid,
+      output lf_second_idx,
       output cd_valid,
       input cd_ready,
       output cd_idx,
@@ -125,6 +129,8 @@ interface bh_dat_if #(
       output lines_spare,
       input lf_valid,
       input lf_idx,
+      input lf_second_valid,
+      input lf_second_idx,
       input cd_valid,
       output cd_ready,
       input cd_idx,

@@ -83,6 +83,8 @@ module bh_datapath
       .lines_spare         (dat.lines_spare),
       .lf_valid            (dat.lf_valid),
       .lf_idx              (dat.lf_idx),
+      .lf_second_valid     (dat.lf_second_valid),
+      .lf_second_idx       (dat.lf_second_idx),
       .clear_valid         (clear_valid),
       .clear_line          (clear_line),
       .clear_operand_valid (clear_operand_valid),

@@ -26,6 +26,8 @@ module bh_dbuf_alloc
     output logic             lines_spare,
     input  logic             lf_valid,
     input  logic [IDX_W-1:0] lf_idx,
+    input  logic             lf_second_valid,
+    input  logic [IDX_W-1:0] lf_second_idx,
 
     // Line taken by an allocation, for the per-line state owners
     output logic              clear_valid,
@@ -62,6 +64,10 @@ module bh_dbuf_alloc
   logic                  lf_pair_fire;
   logic [    LINE_W-1:0] lf_line;
   logic [    LINE_W-1:0] lf_operand_line;
+  logic                  lf_second_fire;
+  logic                  lf_second_pair_fire;
+  logic [    LINE_W-1:0] lf_second_line;
+  logic [    LINE_W-1:0] lf_second_operand_line;
 
   // ===========================================================================
   // Allocation
@@ -111,6 +117,11 @@ module bh_dbuf_alloc
   assign lf_pair_fire        = lf_fire && paired[lf_idx];
   assign lf_line             = line_of[lf_idx];
   assign lf_operand_line     = operand_of[lf_idx];
+
+  assign lf_second_fire         = lf_second_valid && owned[lf_second_idx];
+  assign lf_second_pair_fire    = lf_second_fire && paired[lf_second_idx];
+  assign lf_second_line         = line_of[lf_second_idx];
+  assign lf_second_operand_line = operand_of[lf_second_idx];
   assign clear_valid         = la_fire;
   assign clear_line          = first_free;
   assign clear_operand_valid = top_fire;
@@ -136,8 +147,14 @@ module bh_dbuf_alloc
       if (lf_pair_fire) begin
         free_map[lf_operand_line] <= 1'b1;
       end
+      if (lf_second_fire) begin
+        free_map[lf_second_line] <= 1'b1;
+      end
+      if (lf_second_pair_fire) begin
+        free_map[lf_second_operand_line] <= 1'b1;
+      end
       free_count <= free_count - COUNT_W'(la_fire) - COUNT_W'(top_fire) + COUNT_W'(lf_fire)
-          + COUNT_W'(lf_pair_fire);
+          + COUNT_W'(lf_pair_fire) + COUNT_W'(lf_second_fire) + COUNT_W'(lf_second_pair_fire);
     end
   end
 
@@ -163,6 +180,10 @@ module bh_dbuf_alloc
       if (lf_fire) begin
         owned[lf_idx]  <= 1'b0;
         paired[lf_idx] <= 1'b0;
+      end
+      if (lf_second_fire) begin
+        owned[lf_second_idx]  <= 1'b0;
+        paired[lf_second_idx] <= 1'b0;
       end
       if (la_fire) begin
         owned[la_idx]  <= 1'b1;

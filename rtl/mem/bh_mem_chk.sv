@@ -25,6 +25,8 @@ module bh_mem_chk
     input logic [     IDX_W-1:0] la_second_idx,
     input logic                  lf_valid,
     input logic [     IDX_W-1:0] lf_idx,
+    input logic                  lf_second_valid,
+    input logic [     IDX_W-1:0] lf_second_idx,
     input logic                  clear_valid,
     input logic [    LINE_W-1:0] clear_line,
     input logic                  clear_operand_valid,
@@ -93,6 +95,9 @@ module bh_mem_chk
       if (lf_valid) begin
         owned[lf_idx] <= 1'b0;
       end
+      if (lf_second_valid) begin
+        owned[lf_second_idx] <= 1'b0;
+      end
       if (la_valid && la_ready) begin
         owned[la_idx] <= 1'b1;
       end
@@ -147,6 +152,11 @@ module bh_mem_chk
   a_free_owner :
   assert property (lf_valid |-> owned[lf_idx])
   else $error("entry %0d freed a line it does not own", lf_idx);
+
+  a_second_free_owner :
+  assert property (lf_second_valid |-> owned[lf_second_idx]
+                   && !(lf_valid && lf_idx == lf_second_idx))
+  else $error("entry %0d freed a line it does not own", lf_second_idx);
 
   a_reserve_kept :
   assert property (la_valid && la_ready && !la_reserved |-> $countones(free_lines) > RESERVED)
@@ -303,6 +313,8 @@ bind bh_datapath bh_mem_chk #(
     .la_second_idx  (dat.la_second_idx),
     .lf_valid       (dat.lf_valid),
     .lf_idx         (dat.lf_idx),
+    .lf_second_valid(dat.lf_second_valid),
+    .lf_second_idx  (dat.lf_second_idx),
     .clear_valid    (clear_valid),
     .clear_line     (clear_line),
     .clear_operand_valid(clear_operand_valid),

@@ -457,6 +457,8 @@ module tb_mem;
     dat.la_second_idx   = '0;
     dat.at_valid        = 1'b0;
     dat.lf_valid        = 1'b0;
+    dat.lf_second_valid = 1'b0;
+    dat.lf_second_idx   = '0;
     dat.cd_valid        = 1'b0;
     mem.req_valid       = 1'b0;
     rxdat.valid         = 1'b0;
