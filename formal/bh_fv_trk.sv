@@ -738,6 +738,11 @@ module bh_fv_trk
     assert property (@(posedge clk)
         !rst_n || !dat.lf_valid || (int'(dat.lf_idx) < ENTRIES && live_q[dat.lf_idx]));
 
+    a_lf_second_live :
+    assert property (@(posedge clk) !rst_n || !dat.lf_second_valid
+        || (int'(dat.lf_second_idx) >= TRACKERS && int'(dat.lf_second_idx) < ENTRIES
+            && live_q[dat.lf_second_idx]));
+
     // Entries given back to admission
     a_release :
     assert property (@(posedge clk) !rst_n || admit.release_valid == retired_q);

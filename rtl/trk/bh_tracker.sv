@@ -976,6 +976,8 @@ module bh_tracker
       .la_second_idx    (dat.la_second_idx),
       .lf_valid         (dat.lf_valid),
       .lf_idx           (dat.lf_idx),
+      .lf_second_valid  (dat.lf_second_valid),
+      .lf_second_idx    (dat.lf_second_idx),
       .cd_valid         (dat.cd_valid),
       .cd_ready         (dat.cd_ready),
       .cd_idx_out       (dat.cd_idx),

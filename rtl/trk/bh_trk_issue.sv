@@ -130,6 +130,8 @@ module bh_trk_issue
     output logic      [   IDX_W-1:0] la_second_idx,
     output logic                     lf_valid,
     output logic      [   IDX_W-1:0] lf_idx,
+    output logic                     lf_second_valid,
+    output logic      [   IDX_W-1:0] lf_second_idx,
     output logic                     cd_valid,
     input  logic                     cd_ready,
     output logic      [   IDX_W-1:0] cd_idx_out,
@@ -678,7 +680,6 @@ module bh_trk_issue
   // paths. An entry picked last cycle is still done, so it is masked here.
   logic [  TRACKERS-1:0] req_ready_mask;
   logic [BI_ENTRIES-1:0] bi_ready_mask;
-  logic                  bi_pick_any;
   logic [      BI_W-1:0] bi_pick_offset;
   logic                  req_pick_line;
   logic                  bi_pick_line;
@@ -731,7 +732,7 @@ module bh_trk_issue
       .req  (bi_ready_mask),
       .take (bi_pick_valid),
       .hold (1'b0),
-      .valid(bi_pick_any),
+      .valid(bi_pick_valid),
       .idx  (bi_pick_offset)
   );
 
@@ -739,28 +740,31 @@ module bh_trk_issue
   // power of two, so no pick reads past the last entry.
   assign bi_has_line   = BI_SLOTS'(has_line[ENTRIES-1:TRACKERS]);
 
-  // One data line is freed per cycle, the request entry first
+  // A request entry and a back-invalidation free their lines on two ports,
+  // so neither retirement waits for the other
   assign bi_pick_idx   = IDX_W'(TRACKERS) + IDX_W'(bi_pick_offset);
   assign req_pick_line = req_pick_valid && has_line_slot[req_pick_idx];
-  assign bi_pick_line  = bi_has_line[bi_pick_offset];
-  assign bi_pick_valid = bi_pick_any && !(req_pick_line && bi_pick_line);
+  assign bi_pick_line  = bi_pick_valid && bi_has_line[bi_pick_offset];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_retire_valid <= 1'b0;
       bi_retire_valid  <= 1'b0;
       lf_valid         <= 1'b0;
+      lf_second_valid  <= 1'b0;
     end else begin
       req_retire_valid <= req_pick_valid;
       bi_retire_valid  <= bi_pick_valid;
-      lf_valid         <= req_pick_line || (bi_pick_valid && bi_pick_line);
+      lf_valid         <= req_pick_line;
+      lf_second_valid  <= bi_pick_line;
     end
   end
 
   always_ff @(posedge clk) begin
     req_retire_idx <= req_pick_idx;
     bi_retire_idx  <= bi_pick_idx;
-    lf_idx         <= req_pick_line ? req_pick_idx : bi_pick_idx;
+    lf_idx         <= req_pick_idx;
+    lf_second_idx  <= bi_pick_idx;
   end
 
 endmodule

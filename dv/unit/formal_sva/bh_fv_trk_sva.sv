@@ -48,6 +48,8 @@ module bh_fv_trk_sva
     input logic                                  rsp_repeat,
     input logic                                  lf_valid,
     input logic        [  IDX_W-1:0]             lf_idx,
+    input logic                                  lf_second_valid,
+    input logic        [  IDX_W-1:0]             lf_second_idx,
     input logic        [ENTRIES-1:0][WAIT_W-1:0] wait_count,
     input logic                                  release_valid,
     input pool_e                                 release_pool,
@@ -114,6 +116,11 @@ module bh_fv_trk_sva
   a_lf_live :
   assert property (@(posedge clk) disable iff (!live_q)
       lf_valid |-> int'(lf_idx) < ENTRIES && live[lf_idx]);
+
+  a_lf_second_live :
+  assert property (@(posedge clk) disable iff (!live_q)
+      lf_second_valid |-> int'(lf_second_idx) >= TRACKERS && int'(lf_second_idx) < ENTRIES
+                          && live[lf_second_idx]);
 
   // One request of each kind outstanding per entry, which the neighbour
   // models rely on. These run in simulation only, because they made the
@@ -201,6 +208,8 @@ bind bh_fv_trk bh_fv_trk_sva #(
     .rsp_repeat     (rsp_dbid && wd_out_q[rsp_idx]),
     .lf_valid       (dat.lf_valid),
     .lf_idx         (dat.lf_idx),
+    .lf_second_valid(dat.lf_second_valid),
+    .lf_second_idx  (dat.lf_second_idx),
     .wait_count     (wait_q),
     .release_valid  (admit.release_valid),
     .release_pool   (admit.release_pool),

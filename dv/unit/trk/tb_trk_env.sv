@@ -789,6 +789,17 @@ module tb_trk_env
         free_lines += la_paired[dat.lf_idx] ? 2 : 1;
         la_paired[dat.lf_idx] = 1'b0;
       end
+      if (dat.lf_second_valid) begin
+        if (!la_owned[dat.lf_second_idx]) begin
+          fail($sformatf("data line freed by entry %0d that owns none", dat.lf_second_idx));
+        end
+        if (dat.lf_valid && (dat.lf_idx == dat.lf_second_idx)) begin
+          fail($sformatf("entry %0d freed its line on both ports", dat.lf_idx));
+        end
+        la_owned[dat.lf_second_idx] = 1'b0;
+        free_lines += la_paired[dat.lf_second_idx] ? 2 : 1;
+        la_paired[dat.lf_second_idx] = 1'b0;
+      end
       if (dat.la_valid && dat.la_ready) begin
         if (la_owned[dat.la_idx]) begin
           fail($sformatf("second data line for entry %0d", dat.la_idx));
