@@ -493,3 +493,105 @@ in make model, outside CI, and does not model the ENABLE mask.
        group of its own Syncs.
      - dvm_review_self_sync checks that promise
      - datasheet corrected, test passes
+
+5 Early read findings
+=====================
+
+A read that takes a valid victim reads memory through the home beside its
+back-invalidation instead of waiting for the way (specification sections
+5.10 and 15, item 8). This departs from rule 8 of the architecture, under
+which the request continues only once the way is handed over, so the change
+was reviewed in the same way by a reviewer who had no part in it, against the
+specification, the architecture and the RTL. Items E1 to E8 come from that
+review and E9 from the unit tests of the change. The protocol model (make
+model) holds the early read as a choice beside the DMT read after the
+handover, and a copy of it that sends the early CompData before the handover
+fails its filter-superset invariant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 30 15 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - E1
+     - With DMT enabled, every top-level test that makes a back-invalidation
+       fails in the reference model with a home-bound ReadNoSnp, 31 of the
+       94 top-level tests.
+     - high
+     - The reference pairs a home-bound miss read with a back-invalidation
+       of its set and accepts it, and checks that its CompData follows every
+       answer and write Comp of that back-invalidation.
+     - make test (top.list), ref_early_reads
+     - passes
+   * - E2
+     - Full-size synthesis misses the clock by 11.2 ps from the stage 4 slot
+       through the back-invalidation start, after the exclusive monitor's
+       override, into every entry's copy of the filter state, because the
+       early-read choice loads that net.
+     - medium
+     - The choice is taken from the select before the override, which
+       differs only for a CleanUnique.
+     - make synth
+     - passes
+   * - E3
+     - At one read per cycle into full sets, the retirements of the first
+       early reads, each freeing a line, push eleven back-invalidation
+       retirements back, and with one retirement of each kind per cycle the
+       backlog never drains: 83 request entries, 19 back-invalidation entries
+       and 18 data lines against 72, 15 and 14.
+     - medium
+     - A back-invalidation frees its line on a second release port of the
+       data buffer.
+     - trk_full_stream_mesh4 (75, 15 and 19)
+     - passes
+   * - E4
+     - The tracker property testbench leaves the second allocation ready and
+       the spare-line flag unconnected, and fv_trk_1 and fv_trk_2 fail.
+     - medium
+     - Both are driven at random.
+     - fv_trk_1, fv_trk_2
+     - passes
+   * - E5
+     - Section 14 says that the filter-miss latency is measured in full sets
+       at both sizes, and no test does it.
+     - medium
+     - Two tests measure it.
+     - top_latency_victim, top_latency_victim_red
+     - passes
+   * - E6
+     - Four misses into full sets in consecutive cycles: the ReadNoSnps leave
+       in consecutive cycles and the first snoops four cycles apart, so the
+       ReadNoSnp and the first snoop do not leave together as specified.
+     - low
+     - Section 5.10 says that they leave together on an idle slice only.
+     - top_early_slow_snoop_full, top_latency_victim
+     - passes
+   * - E7
+     - An early read with an owner victim decides two cycles after another
+       that took two lines from 16 and still reads early with 14 free,
+       because the free count is registered twice.
+     - low
+     - Section 5.10 counts the free lines in the cycle before the decision.
+     - trk_early_spare, trk_full_early_spare
+     - passes
+   * - E8
+     - Section 5.10 says that CompData waits until the way is rewritten,
+       while the tracker waits until the filter write is queued.
+     - low
+     - Section 5.10 names the queued write, which every later lookup sees.
+     - trk_early_hold and the early-read checker of the tracker unit tests
+     - passes
+   * - E9
+     - After the handover the Comp of a CleanUnique or MakeUnique and a DMT
+       ReadNoSnp can leave before the request's filter write is queued, as
+       for a miss into an invalid way.
+     - low
+     - None. The flit takes at least a cycle to reach the requester, and the
+       case is listed in doc/known_issues.rst.
+     - trk_full_early_random counts the cases
+     - open

@@ -1142,16 +1142,17 @@ not wait for the way before it reads memory. It takes a data line and sends a
 home-bound ReadNoSnp at once, on an idle slice in the same cycle as the first
 snoop of the back-invalidation (section 6). Under load the ReadNoSnp can wait
 for the memory port or a data line, and the snoop for TXSNP, independently of
-each other. The data waits in the buffer, and CompData
-leaves only after the way has been rewritten with R present, so R never holds
-the line before the filter lists it. While CTRL.DMT_EN is 1, a read reads
-through the home in this way only when at least 16 data lines (DATA_LINES / 2)
-are free as it decides. Otherwise it waits for the way and then sends a DMT
-ReadNoSnp, as a read into an invalid way does. The limit keeps data lines and
-the memory read data channel for the back-invalidations and DMT reads of a warm
-filter, whose acceptance rate home-bound reads alone would halve (section
-14.1). CleanUnique and MakeUnique read no memory and send their Comp after the
-way has been handed over.
+each other. The data waits in the buffer, and CompData leaves only after the
+way has been handed over and the filter write that lists R in it has been
+queued, so R never holds the line before the filter lists it. While
+CTRL.DMT_EN is 1, a read reads through the home in this way only when at least
+16 data lines (DATA_LINES / 2) were free in the cycle before its decision.
+Otherwise it waits for the way and then sends a DMT ReadNoSnp, as a read into
+an invalid way does. The limit keeps data lines and the memory read data
+channel for the back-invalidations and DMT reads of a warm filter, whose
+acceptance rate home-bound reads alone would halve (section 14.1). CleanUnique
+and MakeUnique read no memory and send their Comp after the way has been
+handed over.
 
 A miss that needs a back-invalidation entry while none is free joins a queue
 of such misses in the order of their decisions. Whenever an entry is free and
@@ -2040,13 +2041,12 @@ data lines               0.95 x 14 (owner victims)    13.3    32 (2 kept for bac
 =======================  ===========================  ======  =========
 
 The unit test trk_full_stream_mesh4 (make test) runs the tracker at full size
-with these delays and one read per cycle into full sets, and measured 83
-request entries, 19 back-invalidation entries and 18 data lines in use, within
-every pool. The arithmetic gives 74, 16 and 14 at a rate of 1.0. The stream
-has no idle cycle, so the few reads that go through the home when it first
-meets full sets leave a delay that its steady state never makes up.
-top_accept_rate_full_filter accepts a read in every cycle with these partner
-rates.
+with these delays and one read per cycle into full sets, and measured 75
+request entries, 15 back-invalidation entries and 19 data lines in use, within
+every pool. The arithmetic gives 74, 16 and 14 at a rate of 1.0. The extra data
+lines are held by the reads that go through the home whenever 16 lines are
+free. top_accept_rate_full_filter accepts a read in every cycle with these
+partner rates.
 
 A victim with several holders costs one SNP flit and one SnpResp per holder. A
 dirty victim adds a SnpRespData (two DAT flits on RXDAT), a WriteNoSnpFull

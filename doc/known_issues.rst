@@ -340,13 +340,6 @@ reasoning. None fails a test.
        states it.
      - Found by the tracker unit tests of the early read, whose checker
        counts these cases (trk_full_early_random).
-   * - occupancy of a read stream into full sets
-     - At one read per cycle into full sets trk_full_stream_mesh4 uses 83
-       request entries, against 84 in the shared pool, after the few reads
-       that go through the home when the stream first meets full sets
-       (specification section 14.1). The stream was not measured at the 0.95
-       reads per cycle of the target.
-     - The stream has no idle cycle, so that delay is never made up.
    * - DVM one-cycle reset test
      - dvm_d4_reset_one_cycle does not raise LINKACTIVEREQ in the first cycle
        after its reset, because the node's link comes up later in that test.
