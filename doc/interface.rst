@@ -789,7 +789,12 @@ CleanUnique (section 5.8) adds nothing and does not allocate, though its
 lookup can still hold a way of its set (section 7). Other requests do not
 allocate. An entry whose presence vector becomes empty is invalidated when its
 transaction ends.
-The presence bit of R is written at lookup, before any data can reach R.
+The presence bit of R is written by the filter write of the request's
+decision. A DMT ReadNoSnp, a forwarding snoop, a CompData or a Comp that the
+request sends later waits until that write is queued in the filter, whose
+queued writes every later lookup sees. A ReadNoSnp or snoop that leaves in
+cycle 6 (section 6) goes ahead of the write, which is then picked before any
+other waiting filter write.
 Presence bits are cleared only after a snoop response, an Evict or a CopyBack
 shows that the copy is gone.
 

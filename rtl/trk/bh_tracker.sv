@@ -919,6 +919,7 @@ module bh_tracker
       .s4_read_plan     (d_plan),
       .s4_read_mem      (byp_read_mem),
       .s4_read_second   (byp_read_second),
+      .s4_read_up       (d_flags.up && !d_bi_select),
       .snp_take         (snp_take),
       .snp_idx          (snp_idx),
       .mem_take         (mem_take),

@@ -147,7 +147,7 @@ module bh_trk_chk
 
   a_blocked_no_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cd_valid |-> !blocked[cd_idx] && !(early[cd_idx] && flags[cd_idx].up))
+      cd_valid |-> !blocked[cd_idx] && !flags[cd_idx].up)
   else $error("CompData of entry %0d before its filter write", cd_idx);
 
   a_blocked_read_home :

@@ -63,6 +63,7 @@ module bh_trk_issue
     input plan_t                       s4_read_plan,
     input logic                        s4_read_mem,
     input logic                        s4_read_second,
+    input logic                        s4_read_up,
 
     // Transfers
     output logic             snp_take,
@@ -192,6 +193,9 @@ module bh_trk_issue
   logic [  IDX_W-1:0] at_arb_idx;
 
   logic               la_arb_take;
+  logic [ENTRIES-1:0] up_urgent;
+  logic [ENTRIES-1:0] up_req;
+  logic               urgent_any;
   logic               snp_arb_take;
   logic               mem_arb_take;
   logic               la_bypass;
@@ -284,6 +288,7 @@ module bh_trk_issue
   logic                        s5_snp;
   logic                        s5_mem;
   logic                        s5_second;
+  logic                        s5_up;
   logic      [      IDX_W-1:0] s5_read_idx;
   logic      [LINE_ADDR_W-1:0] s5_read_line;
   req_info_t                   s5_read_info;
@@ -389,7 +394,7 @@ module bh_trk_issue
   ) u_up_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (want_up),
+      .req        (up_req),
       .take       (up_take),
       .force_valid(1'b0),
       .force_idx  ('0),
@@ -450,10 +455,42 @@ module bh_trk_issue
       s5_snp      <= s4_flags.snp;
       s5_mem      <= s4_read_mem;
       s5_second   <= s4_read_second;
+      s5_up       <= s4_read_up;
       s5_read_idx  <= s4_read_idx;
       s5_read_line <= s4_read_line;
       s5_read_info <= s4_read_info;
       s5_read_plan <= s4_read_plan;
+    end
+  end
+
+  // The filter write of a bypassed decision is urgent, because the flits
+  // that the bypass sent go ahead of it. Urgent writes are picked before the
+  // others. The entry of the last pick stays eligible, so a stalled offer
+  // holds.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_urgent <= '0;
+    end else begin
+      if (up_take) begin
+        up_urgent[up_idx] <= 1'b0;
+      end
+      if (s5_valid && s5_up) begin
+        up_urgent[s5_read_idx] <= 1'b1;
+      end
+    end
+  end
+
+  assign urgent_any = |(want_up & up_urgent);
+
+  always_comb begin
+    up_req = want_up;
+    if (urgent_any) begin
+      up_req = want_up & up_urgent;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (up_arb_idx == IDX_W'(entry)) begin
+          up_req[entry] = want_up[entry];
+        end
+      end
     end
   end
 

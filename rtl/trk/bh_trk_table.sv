@@ -185,6 +185,7 @@ module bh_trk_table
     logic   read_active;
     logic   bi_block;
     logic   early_read;
+    logic   offered;
     logic   byp_hold;
     logic   la_got;
 
@@ -312,6 +313,7 @@ module bh_trk_table
         data_err[e] <= RESP_ERR_OK;
         bi_block    <= 1'b0;
         early_read  <= 1'b0;
+        offered     <= 1'b0;
       end else begin
         flags[e] <= flags_next;
         if (bi_unblock[e]) begin
@@ -332,6 +334,10 @@ module bh_trk_table
           phase[e]   <= s4_phase;
           bi_block   <= s4_bi_block;
           early_read <= s4_early;
+          offered    <= byp_valid && !s4_bi_block;
+        end
+        if (up_take && (up_idx == ME)) begin
+          offered <= 1'b0;
         end
         if (la_got) begin
           has_line[e] <= 1'b1;
@@ -352,6 +358,7 @@ module bh_trk_table
           has_line[e] <= 1'b0;
           data_err[e] <= RESP_ERR_OK;
           early_read  <= 1'b0;
+          offered     <= 1'b0;
         end
         if (hit_s1) begin
           phase[e]    <= s1_blocked ? PH_CHAIN : (s1_to_slot ? PH_LOOKUP : PH_READY);
@@ -360,6 +367,7 @@ module bh_trk_table
           data_err[e] <= RESP_ERR_OK;
           bi_block    <= 1'b0;
           early_read  <= 1'b0;
+          offered     <= 1'b0;
         end
       end
     end
@@ -452,10 +460,20 @@ module bh_trk_table
     logic snp_busy;
     logic alu_busy;
     logic atomic_hold;
+    logic forwards;
+    logic write_held;
+    logic issue_held;
 
     assign snp_busy = flags[e].snp || flags[e].snp_wait;
     assign rd_busy = flags[e].mem_rd || flags[e].rd_wait;
     assign alu_busy = flags[e].alu || flags[e].alu_wait;
+
+    // A flit that can give the requester the line or a permission waits for
+    // the filter write that lists it. Flits that the stage 4 bypass has
+    // already offered stay offered, and their write is picked first.
+    assign forwards   = (plan[e].snp_opcode == SNP_SHARED_FWD) || (plan[e].snp_opcode == SNP_UNIQUE_FWD);
+    assign write_held = flags[e].up;
+    assign issue_held = write_held && !offered;
 
     // An atomic answers only after its operand and line are in and the
     // operation has run
@@ -464,15 +482,15 @@ module bh_trk_table
     assign live[e] = (phase[e] != PH_IDLE);
     assign ready_vec[e] = (phase[e] == PH_READY);
     assign want_la[e] = read_active && flags[e].la;
-    assign want_snp[e] = active && flags[e].snp && !flags[e].la;
-    assign want_mem_rd[e] = read_active && flags[e].mem_rd && !flags[e].la && !snp_busy;
+    assign want_snp[e] = active && flags[e].snp && !flags[e].la && !(forwards && issue_held);
+    assign want_mem_rd[e] = read_active && flags[e].mem_rd && !flags[e].la && !snp_busy
+                         && !(plan[e].rd_dmt && issue_held);
     assign want_mem_wr[e] = active && flags[e].mem_wr && !flags[e].la && !snp_busy && !rd_busy
                          && !flags[e].wd && !alu_busy;
-    // An early read's CompData also waits for its filter write to be queued
     assign want_cd[e] = active && flags[e].cd && !flags[e].la && !snp_busy && !rd_busy
-                     && !atomic_hold && !(early_read && flags[e].up);
+                     && !atomic_hold && !write_held;
     assign want_rsp[e]    = active && ((flags[e].dbid && !flags[e].la)
-        || (flags[e].comp && !flags[e].dbid && !snp_busy && !atomic_hold
+        || (flags[e].comp && !flags[e].dbid && !snp_busy && !atomic_hold && !write_held
             && (!plan[e].comp_after_wr || (!flags[e].mem_wr && !flags[e].wr_comp && !rd_busy))));
     assign want_up[e] = active && flags[e].up;
     assign want_at[e] = active && flags[e].alu && !flags[e].la && !snp_busy && !rd_busy
