@@ -4,6 +4,7 @@
 
 bind bh_hnf bh_cov_points #(
     .NUM_RNF (NUM_RNF),
+    .SF_SETS (SF_SETS),
     .TRACKERS(TRACKERS)
 ) cov_points (.*);
 

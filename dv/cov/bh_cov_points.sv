@@ -6,6 +6,7 @@ module bh_cov_points
   import bh_pkg::*;
 #(
     parameter int NUM_RNF  = FULL_NUM_RNF,
+    parameter int SF_SETS  = FULL_SF_SETS,
     parameter int TRACKERS = FULL_TRACKERS
 ) (
     input logic                clk,
@@ -340,6 +341,32 @@ module bh_cov_points
     cp_enabled: coverpoint enabled {bins off = {0}; bins on = {1};}
   endgroup
 
+  // Reads whose miss takes a valid victim: early home-bound reads by opcode,
+  // victim kind, data timing and memory error, and DMT reads after the way
+  localparam int VICTIM_READ_SHARED = 0;
+  localparam int VICTIM_READ_CLEAN = 1;
+  localparam int VICTIM_READ_UNIQUE = 2;
+  localparam int VICTIM_OWNER = 3;
+  localparam int VICTIM_SHARERS = 4;
+  localparam int VICTIM_DATA_BEFORE_WAY = 5;
+  localparam int VICTIM_MEM_DERR = 6;
+  localparam int VICTIM_MEM_NDERR = 7;
+  localparam int VICTIM_DMT_AFTER_WAY = 8;
+
+  covergroup cg_victim_read with function sample (int outcome);
+    cp_outcome: coverpoint outcome {
+      bins early_read_shared = {VICTIM_READ_SHARED};
+      bins early_read_clean = {VICTIM_READ_CLEAN};
+      bins early_read_unique = {VICTIM_READ_UNIQUE};
+      bins early_owner_victim = {VICTIM_OWNER};
+      bins early_sharer_victim = {VICTIM_SHARERS};
+      bins early_data_before_way = {VICTIM_DATA_BEFORE_WAY};
+      bins early_mem_derr = {VICTIM_MEM_DERR};
+      bins early_mem_nderr = {VICTIM_MEM_NDERR};
+      bins dmt_after_way = {VICTIM_DMT_AFTER_WAY};
+    }
+  endgroup
+
   cg_grant        grant_cov = new();
   cg_resp_err     resp_err_cov = new();
   cg_snoop        snoop_cov = new();
@@ -351,6 +378,7 @@ module bh_cov_points
   cg_link         link_cov = new();
   cg_rsp_channel  rsp_channel_cov = new();
   cg_rsp1_mode    rsp1_mode_cov = new();
+  cg_victim_read  victim_read_cov = new();
 
   // ===========================================================================
   // Transaction context, rebuilt from the flits
@@ -738,6 +766,290 @@ module bh_cov_points
       if (mem_rxdat.resp_err == RESP_ERR_DERR) data_error_cov.sample(DERR_MEM_READ);
       if (mem_rxdat.resp_err == RESP_ERR_NDERR) data_error_cov.sample(NDERR_MEM_READ);
       if (mem_rxdat.poison != '0) data_error_cov.sample(POISON_MEM_DATA);
+    end
+  end
+
+  // ===========================================================================
+  // Reads over a valid victim
+  // ===========================================================================
+  // A back-invalidation is tied to a request only when that request is the one
+  // open allocating request of the filter set that arrived at least MISS_LEAD
+  // cycles before the first snoop, so sets with two candidates are not sampled.
+  // A home-bound read is paired with the closest unpaired back-invalidation of
+  // its set, because the two may leave a few cycles apart under backpressure,
+  // and the pair is kept only if the CompData names the request of that
+  // back-invalidation.
+  localparam int     SET_BITS    = $clog2(SF_SETS);
+  localparam longint MISS_LEAD   = 6;
+  localparam longint PAIR_WINDOW = 32;
+
+  typedef struct {
+    line_t  line;
+    int     set;
+    longint first;
+    int     sent;
+    int     answered;
+    longint last_answer;
+    bit     dirty;
+    bit     owner_known;
+    int     cause;
+    int     reader;
+    bit     closed;
+  } victim_t;
+
+  typedef struct {
+    line_t                 line;
+    int                    set;
+    longint                sent;
+    int                    victim;
+    int                    data_flits;
+    longint                data_at;
+    logic [RESP_ERR_W-1:0] mem_err;
+  } early_read_t;
+
+  typedef struct {
+    line_t  line;
+    int     set;
+    longint at;
+  } alloc_t;
+
+  victim_t     victims     [int];
+  early_read_t early_reads [int];
+  alloc_t      allocating  [int];
+  int          answer_flits[int];
+
+  // Filter set: low index bits XOR every index-wide slice of the tag
+  function automatic int set_of(input line_t line);
+    line_t rest;
+    int    set;
+    rest = line >> SET_BITS;
+    set  = int'(line) & (SF_SETS - 1);
+    while (rest != 0) begin
+      set  = set ^ (int'(rest) & (SF_SETS - 1));
+      rest = rest >> SET_BITS;
+    end
+    return set;
+  endfunction
+
+  function automatic bit is_victim_read(input int op);
+    return op inside {OP_READ_SHARED, OP_READ_CLEAN, OP_READ_UNIQUE};
+  endfunction
+
+  function automatic int closest_gap(input longint a, input longint b);
+    return int'((a > b) ? a - b : b - a);
+  endfunction
+
+  function automatic void start_victim(input int dbid, input line_t line);
+    victim_t v;
+    int      candidates;
+    int      best;
+    int      best_gap;
+    v.line        = line;
+    v.set         = set_of(line);
+    v.first       = cycle;
+    v.sent        = 0;
+    v.answered    = 0;
+    v.last_answer = -1;
+    v.dirty       = 0;
+    v.owner_known = 0;
+    v.cause       = -1;
+    v.reader      = -1;
+    v.closed      = 0;
+
+    candidates = 0;
+    foreach (allocating[key]) begin
+      if (allocating[key].set == v.set && allocating[key].line != line &&
+          allocating[key].at + MISS_LEAD <= cycle) begin
+        candidates++;
+        v.cause = key;
+      end
+    end
+    if (candidates != 1) v.cause = -1;
+
+    // Early read that left ahead of this first snoop
+    best     = -1;
+    best_gap = PAIR_WINDOW + 1;
+    foreach (early_reads[d]) begin
+      if (early_reads[d].victim < 0 && early_reads[d].set == v.set &&
+          early_reads[d].line != line && closest_gap(early_reads[d].sent, cycle) < best_gap) begin
+        best     = d;
+        best_gap = closest_gap(early_reads[d].sent, cycle);
+      end
+    end
+    if (best >= 0) begin
+      v.reader = best;
+      early_reads[best].victim = dbid;
+    end
+    victims[dbid] = v;
+  endfunction
+
+  function automatic void start_early_read(input int dbid, input line_t line);
+    early_read_t e;
+    int          best;
+    int          best_gap;
+    e.line       = line;
+    e.set        = set_of(line);
+    e.sent       = cycle;
+    e.victim     = -1;
+    e.data_flits = 0;
+    e.data_at    = -1;
+    e.mem_err    = RESP_ERR_OK;
+
+    // Back-invalidation of the set whose snoops are still unanswered
+    best     = -1;
+    best_gap = PAIR_WINDOW + 1;
+    foreach (victims[b]) begin
+      if (!victims[b].closed && victims[b].reader < 0 && victims[b].set == e.set &&
+          victims[b].line != line && victims[b].sent > victims[b].answered &&
+          victims[b].first <= cycle && closest_gap(victims[b].first, cycle) < best_gap) begin
+        best     = b;
+        best_gap = closest_gap(victims[b].first, cycle);
+      end
+    end
+    if (best >= 0) begin
+      e.victim = best;
+      victims[best].reader = dbid;
+    end
+    early_reads[dbid] = e;
+  endfunction
+
+  // CompData from the home settles an early read
+  function automatic void settle_early_read(input int key, input int dbid);
+    early_read_t e;
+    victim_t     v;
+    if (!early_reads.exists(dbid)) return;
+    e = early_reads[dbid];
+    early_reads.delete(dbid);
+    if (e.victim < 0 || !victims.exists(e.victim)) return;
+    if (victims[e.victim].reader == dbid) victims[e.victim].reader = -1;
+    v = victims[e.victim];
+    if (v.cause != key || !requests.exists(key) || !is_victim_read(requests[key].op) ||
+        requests[key].line != e.line)
+      return;
+    victims[e.victim].closed = 1;
+
+    case (requests[key].op)
+      OP_READ_SHARED: victim_read_cov.sample(VICTIM_READ_SHARED);
+      OP_READ_CLEAN:  victim_read_cov.sample(VICTIM_READ_CLEAN);
+      default:        victim_read_cov.sample(VICTIM_READ_UNIQUE);
+    endcase
+    if (v.dirty || v.owner_known) victim_read_cov.sample(VICTIM_OWNER);
+    else if (v.sent > 1) victim_read_cov.sample(VICTIM_SHARERS);
+    if (e.data_flits >= 2 && e.data_at < v.last_answer)
+      victim_read_cov.sample(VICTIM_DATA_BEFORE_WAY);
+    if (e.mem_err == RESP_ERR_DERR) victim_read_cov.sample(VICTIM_MEM_DERR);
+    if (e.mem_err == RESP_ERR_NDERR) victim_read_cov.sample(VICTIM_MEM_NDERR);
+  endfunction
+
+  // A DMT read after the last answer of the request's own back-invalidation
+  function automatic void settle_dmt_read(input int key);
+    if (!requests.exists(key) || !is_victim_read(requests[key].op)) return;
+    foreach (victims[b]) begin
+      if (!victims[b].closed && victims[b].cause == key && victims[b].reader < 0 &&
+          victims[b].sent > 0 && victims[b].answered == victims[b].sent &&
+          victims[b].last_answer < cycle) begin
+        victim_read_cov.sample(VICTIM_DMT_AFTER_WAY);
+        victims[b].closed = 1;
+      end
+    end
+  endfunction
+
+  function automatic void note_victim_answer(input logic [TXNID_W-1:0] txn, input bit data,
+                                             input bit last);
+    int dbid;
+    dbid = int'(txn);
+    if (dbid < TRACKERS || !victims.exists(dbid) || victims[dbid].closed) return;
+    victims[dbid].last_answer = cycle;
+    if (data) victims[dbid].dirty = 1;
+    if (last) victims[dbid].answered++;
+  endfunction
+
+  // One pass per cycle in a fixed order: requests, answers, snoops, memory
+  // reads, memory data, then the flits that settle a request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      victims.delete();
+      early_reads.delete();
+      allocating.delete();
+      answer_flits.delete();
+    end else begin
+
+      // Allocating requests of RN-Fs
+      if (rxreq_flitv && rxreq.opcode != REQ_LCRD_RETURN && rxreq.opcode != REQ_PCRD_RETURN) begin
+        int key;
+        int op;
+        key = req_key(rxreq.src_id, rxreq.txn_id);
+        op  = op_class(rxreq.opcode);
+        allocating.delete(key);
+        if (int'(rxreq.src_id) < NUM_RNF &&
+            op inside {OP_READ_SHARED, OP_READ_CLEAN, OP_READ_UNIQUE, OP_CLEAN_UNIQUE,
+                       OP_MAKE_UNIQUE})
+          allocating[key] = '{line: rxreq.addr[ADDR_W-1:6], set: set_of(
+              rxreq.addr[ADDR_W-1:6]), at: cycle};
+      end
+
+      // Snoop answers to back-invalidations
+      if (rxrsp0_flitv && rxrsp0.opcode == RSP_SNP_RESP)
+        note_victim_answer(rxrsp0.txn_id, 0, 1);
+      if (rxrsp1_flitv && rxrsp1.opcode == RSP_SNP_RESP)
+        note_victim_answer(rxrsp1.txn_id, 0, 1);
+      if (rxdat_flitv && rxdat.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL}) begin
+        int flits;
+        int key;
+        key   = snoop_key(rxdat.src_id, rxdat.txn_id);
+        flits = answer_flits.exists(key) ? answer_flits[key] + 1 : 1;
+        if (flits == 2) answer_flits.delete(key);
+        else answer_flits[key] = flits;
+        note_victim_answer(rxdat.txn_id, 1, flits == 2);
+      end
+
+      // Back-invalidation snoops
+      if (txsnp_flitv && txsnp.opcode == SNP_CLEAN_INVALID && int'(txsnp.txn_id) >= TRACKERS) begin
+        int    dbid;
+        line_t line;
+        dbid = int'(txsnp.txn_id);
+        line = txsnp.addr[ADDR_W-1:6];
+        if (!victims.exists(dbid) || victims[dbid].closed || victims[dbid].line != line)
+          start_victim(dbid, line);
+        victims[dbid].sent++;
+        if (known_unique.exists(line_key(int'(txsnp.tgt_id), line)))
+          victims[dbid].owner_known = 1;
+      end
+      if (txsnp_flitv && txsnp.opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD})
+        allocating.delete(req_key(txsnp.fwd_nid, txsnp.fwd_txn_id));
+
+      // Memory reads
+      if (mem_txreq_flitv && mem_txreq.opcode == REQ_READ_NO_SNP) begin
+        if (mem_txreq.return_nid == node_id) begin
+          if (int'(mem_txreq.txn_id) < TRACKERS)
+            start_early_read(int'(mem_txreq.txn_id), mem_txreq.addr[ADDR_W-1:6]);
+        end else begin
+          int key;
+          key = req_key(mem_txreq.return_nid, mem_txreq.return_txn_id);
+          settle_dmt_read(key);
+          allocating.delete(key);
+        end
+      end
+
+      // Memory data of home-bound reads
+      if (mem_rxdat_flitv && mem_rxdat.opcode == DAT_COMP_DATA &&
+          early_reads.exists(int'(mem_rxdat.txn_id))) begin
+        int dbid;
+        dbid = int'(mem_rxdat.txn_id);
+        early_reads[dbid].data_flits++;
+        if (early_reads[dbid].data_flits == 2) early_reads[dbid].data_at = cycle;
+        if (mem_rxdat.resp_err != RESP_ERR_OK) early_reads[dbid].mem_err = mem_rxdat.resp_err;
+      end
+
+      // Completions
+      if (txdat_flitv && txdat.opcode == DAT_COMP_DATA && txdat.data_id == DATA_ID_LOW) begin
+        int key;
+        key = req_key(txdat.tgt_id, txdat.txn_id);
+        settle_early_read(key, int'(txdat.dbid));
+        allocating.delete(key);
+      end
+      if (txrsp_flitv && txrsp.opcode inside {RSP_COMP, RSP_COMP_DBID_RESP, RSP_RETRY_ACK})
+        allocating.delete(req_key(txrsp.tgt_id, txrsp.txn_id));
     end
   end
 
