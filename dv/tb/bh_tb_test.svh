@@ -216,6 +216,8 @@ class bh_tb_test;
       "retry_backlog":     run_retry_backlog();
       "latency":           run_latency();
       "latency_victim":    run_latency_victim();
+      "victim_lines_short": run_victim_lines_short();
+      "victim_mem_err":    run_victim_mem_err();
       "r1_same_set_b2b":   run_same_set_b2b();
       "r2_bi_cross_wb":    run_bi_cross_wb();
       "r3_bi_woken_read":  run_bi_woken_read();
@@ -857,6 +859,197 @@ class bh_tb_test;
                       where, victim, read_cycle, snoop_cycle,
                       data_seen ? $sformatf("CompData in cycle %0d", data_at - request.at)
                                 : "no CompData on TXDAT"));
+  endtask
+
+  // ===========================================================================
+  // Reads over valid victims with the data lines short, and with failing
+  // memory reads
+  // ===========================================================================
+  localparam int SHORT_COPY_BACKS  = 11;
+  localparam int SHORT_MISSES      = 4;
+  localparam int SHORT_HOLD        = 700;
+  localparam int SHORT_MEM_LATENCY = 400;
+  localparam int SHORT_GAP         = 20;
+
+  // Eleven CopyBacks whose data is held keep 11 data lines, and each of the
+  // first three misses keeps two (its read and its owner victim, whose
+  // answers are held), so the misses find 21, 19, 17 and 15 lines free. The
+  // first three must read through the home before their victims answer, and
+  // the last must wait for its way and read by DMT. Memory is slow, so the
+  // early reads keep their lines until the answers are let go.
+  task automatic run_victim_lines_short();
+    logic [REQ_OPCODE_W-1:0] opcodes    [SHORT_MISSES];
+    int                      readers    [SHORT_MISSES];
+    line_t                   misses     [SHORT_MISSES];
+    int                      writers    [SHORT_COPY_BACKS];
+    line_t                   copy_backs [SHORT_COPY_BACKS];
+    longint unsigned         release_at;
+    int unsigned             latency_min;
+    int unsigned             latency_max;
+
+    if (!cfg.dmt_on) tb_error("victim_lines_short: DMT must be enabled");
+    opcodes = '{REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_UNIQUE, REQ_READ_SHARED};
+    readers = '{VICTIM_READER, 2, 3, 4};
+    for (int k = 0; k < SHORT_MISSES; k++) begin
+      fill_victim_set(1 + k, 1);
+      misses[k] = env.set_line(1 + k, 1 + cfg.sf_ways);
+    end
+
+    // Lines in UD for the CopyBacks, three per RN-F from 5 to 7 and one
+    // each for RN-Fs 2 and 3
+    for (int k = 0; k < SHORT_COPY_BACKS; k++) begin
+      writers[k]    = (k < 9) ? 5 + k / 3 : k - 7;
+      copy_backs[k] = env.set_line(20 + k, 1);
+      agent(writers[k]).request(REQ_READ_UNIQUE, copy_backs[k]);
+    end
+    wait_quiet("CopyBack lines");
+    for (int k = 0; k < SHORT_COPY_BACKS; k++) begin
+      void'(agent(writers[k]).try_store(copy_backs[k], 1));
+      if (agent(writers[k]).state_of(copy_backs[k]) != CS_UD)
+        tb_error($sformatf("%h: RN-F %0d holds %s, expected UD", copy_backs[k], writers[k],
+                           state_name(agent(writers[k]).state_of(copy_backs[k]))));
+    end
+
+    // Victim answers held, memory slow
+    release_at = cycle + SHORT_HOLD;
+    for (int k = 0; k < SHORT_MISSES; k++)
+      for (int w = 0; w < cfg.sf_ways; w++)
+        hold_snoop(VICTIM_OWNER, env.set_line(1 + k, 1 + w), release_at, -1);
+    latency_min     = cfg.mem_lat_min;
+    latency_max     = cfg.mem_lat_max;
+    cfg.mem_lat_min = SHORT_MEM_LATENCY;
+    cfg.mem_lat_max = SHORT_MEM_LATENCY;
+
+    // CopyBacks that keep their lines
+    for (int k = 0; k < SHORT_COPY_BACKS; k++) begin
+      agent(writers[k]).copy_back_delay[copy_backs[k]] = SHORT_HOLD;
+      agent(writers[k]).request(REQ_WRITE_BACK_FULL, copy_backs[k]);
+    end
+    cycles(2 * SHORT_GAP);
+
+    // Misses, far enough apart that each sees the lines of the one before
+    clear_flit_log();
+    flit_log_on = 1;
+    for (int k = 0; k < SHORT_MISSES; k++) begin
+      agent(readers[k]).request(opcodes[k], misses[k]);
+      cycles(SHORT_GAP);
+    end
+    wait_quiet("misses with the data lines short");
+    flit_log_on = 0;
+
+    cfg.mem_lat_min = latency_min;
+    cfg.mem_lat_max = latency_max;
+    for (int k = 0; k < SHORT_MISSES; k++)
+      for (int w = 0; w < cfg.sf_ways; w++)
+        free_snoop(VICTIM_OWNER, env.set_line(1 + k, 1 + w));
+
+    for (int k = 0; k < SHORT_MISSES; k++)
+      check_short_miss(misses[k], 1 + k, readers[k], k < SHORT_MISSES - 1);
+  endtask
+
+  // Memory read of one miss against the answers of its own victim
+  function void check_short_miss(line_t miss, int set, int reader, bit early);
+    string           where;
+    int              found;
+    flit_event_t     read;
+    longint unsigned first_answer;
+    longint unsigned last_answer;
+    int              answers;
+
+    where = $sformatf("set %0d, miss %h of RN-F %0d", set, miss, reader);
+    found = 0;
+    foreach (logged_mem_reads[k]) begin
+      if (logged_mem_reads[k].line == miss) begin
+        read = logged_mem_reads[k];
+        found++;
+      end
+    end
+    if (found != 1) begin
+      tb_error($sformatf("%s: %0d ReadNoSnp seen on MEM TXREQ", where, found));
+      return;
+    end
+
+    first_answer = '1;
+    last_answer  = 0;
+    answers      = 0;
+    foreach (logged_snoops[s]) begin
+      bit in_set;
+      in_set = 0;
+      for (int w = 0; w < cfg.sf_ways; w++)
+        if (logged_snoops[s].line == env.set_line(set, 1 + w)) in_set = 1;
+      if (!in_set) continue;
+      foreach (logged_snoop_answers[a]) begin
+        if (logged_snoop_answers[a].txn_id != logged_snoops[s].txn_id ||
+            logged_snoop_answers[a].node != logged_snoops[s].node)
+          continue;
+        answers++;
+        if (logged_snoop_answers[a].at < first_answer) first_answer = logged_snoop_answers[a].at;
+        if (logged_snoop_answers[a].at > last_answer) last_answer = logged_snoop_answers[a].at;
+      end
+    end
+    if (answers == 0) begin
+      tb_error($sformatf("%s: no answer to a SnpCleanInvalid of the set", where));
+      return;
+    end
+
+    if (early && (read.node != cfg.home_id || read.at >= first_answer))
+      tb_error($sformatf("%s: ReadNoSnp with ReturnNID %0d %0d cycles after the first victim answer, expected a home-bound read before it",
+                         where, read.node, longint'(read.at) - longint'(first_answer)));
+    if (!early && (read.node != reader || read.at <= last_answer))
+      tb_error($sformatf("%s: ReadNoSnp with ReturnNID %0d %0d cycles after the last victim answer, expected a DMT read after it",
+                         where, read.node, longint'(read.at) - longint'(last_answer)));
+    if (!agent(reader).last_done.exists(miss) || done_at(reader, miss) == 0)
+      tb_error($sformatf("%s: read not done", where));
+    tb_info($sformatf("%s: %s ReadNoSnp %0d cycles %s the last victim answer", where,
+                      (read.node == cfg.home_id) ? "home-bound" : "DMT",
+                      (read.at > last_answer) ? read.at - last_answer : last_answer - read.at,
+                      (read.at > last_answer) ? "after" : "before"));
+  endfunction
+
+  // A miss over an owner victim whose early home-bound read fails with DERR,
+  // then one with NDERR. The CompData from the home carries the error, and
+  // DERR data is poisoned.
+  task automatic run_victim_mem_err();
+    logic [REQ_OPCODE_W-1:0] opcodes[2];
+    opcodes = '{REQ_READ_CLEAN, REQ_READ_UNIQUE};
+    for (int pass = 0; pass < 2; pass++) begin
+      logic [RESP_ERR_W-1:0] injected;
+      line_t                 miss;
+      bh_tb_txn              txn;
+      int                    home_reads;
+      injected = (pass == 0) ? RESP_ERR_DERR : RESP_ERR_NDERR;
+      fill_victim_set(1 + pass, 1);
+      miss = env.set_line(1 + pass, 1 + cfg.sf_ways);
+
+      cfg.mem_derr_pct  = (pass == 0) ? 100 : 0;
+      cfg.mem_nderr_pct = (pass == 0) ? 0 : 100;
+      clear_flit_log();
+      flit_log_on = 1;
+      agent(VICTIM_READER).request(opcodes[pass], miss);
+      wait_quiet("miss with a failing early read");
+      flit_log_on       = 0;
+      cfg.mem_derr_pct  = 0;
+      cfg.mem_nderr_pct = 0;
+
+      home_reads = 0;
+      foreach (logged_mem_reads[k])
+        if (logged_mem_reads[k].line == miss && logged_mem_reads[k].node == cfg.home_id)
+          home_reads++;
+      if (home_reads != 1 || logged_snoops.size() == 0)
+        tb_error($sformatf("%h: %0d home-bound ReadNoSnp and %0d SnpCleanInvalid, expected an early read beside a back-invalidation",
+                           miss, home_reads, logged_snoops.size()));
+      if (!agent(VICTIM_READER).last_done.exists(miss)) begin
+        tb_error($sformatf("%h: read not done", miss));
+        continue;
+      end
+      txn = agent(VICTIM_READER).last_done[miss];
+      if (txn.resp_err != injected || txn.data_src != cfg.home_id)
+        tb_error($sformatf("%s: RespErr %0d from node %0d, expected %0d from the home",
+                           txn.describe(), txn.resp_err, txn.data_src, injected));
+      if (injected == RESP_ERR_DERR && txn.poison == '0)
+        tb_error($sformatf("%s: DERR data without Poison", txn.describe()));
+      void'(agent(VICTIM_READER).try_drop(miss));
+    end
   endtask
 
   // ===========================================================================
