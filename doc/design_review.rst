@@ -503,7 +503,8 @@ back-invalidation instead of waiting for the way (specification sections
 which the request continues only once the way is handed over, so the change
 was reviewed in the same way by a reviewer who had no part in it, against the
 specification, the architecture and the RTL. Items E1 to E8 come from that
-review and E9 from the unit tests of the change. The protocol model (make
+review, E9 from the unit tests of the change and E10 from a second review of
+the fixes. The protocol model (make
 model) holds the early read as a choice beside the DMT read after the
 handover, and a copy of it that sends the early CompData before the handover
 fails its filter-superset invariant.
@@ -547,7 +548,7 @@ fails its filter-superset invariant.
      - medium
      - A back-invalidation frees its line on a second release port of the
        data buffer.
-     - trk_full_stream_mesh4 (75, 15 and 19)
+     - trk_full_stream_mesh4 (77, 15 and 19)
      - passes
    * - E4
      - The tracker property testbench leaves the second allocation ready and
@@ -591,7 +592,20 @@ fails its filter-superset invariant.
        ReadNoSnp can leave before the request's filter write is queued, as
        for a miss into an invalid way.
      - low
-     - None. The flit takes at least a cycle to reach the requester, and the
-       case is listed in doc/known_issues.rst.
+     - Fixed with E10.
      - trk_full_early_random counts the cases
-     - open
+     - passes
+   * - E10
+     - A ReadShared hit with DCT sends its SnpSharedFwd while its filter
+       write waits its round-robin turn behind some 35 writes of
+       back-invalidations that handed their ways over together. The
+       requester holds the line for more than 32 cycles unlisted. The write
+       lagged its decision by up to 78 cycles before the early read as well.
+     - medium
+     - A DMT ReadNoSnp or forwarding snoop from the arbiters, a CompData and
+       a Comp wait until the filter write is queued. The write of a decision
+       whose flits the stage 4 bypass offered is urgent and picked first
+       (specification section 5.2). The remaining window behind a bypassed
+       flit is listed in doc/known_issues.rst.
+     - top_early_line_short_full
+     - passes

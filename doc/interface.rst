@@ -2026,12 +2026,13 @@ Read step                                       Cycles
 ==============================================  ======
 allocation to decision                          3
 back-invalidation                               16
-way handed over to ReadNoSnp FLITV              3
+way handed over to filter write queued          2
+filter write queued to ReadNoSnp FLITV          3
 memory latency                                  40
 mesh to the requester                           4
 CompAck sent and mesh back                      5
 CompAck to free entry                           3
-read life                                       74
+read life                                       76
 ==============================================  ======
 
 At 0.95 reads per cycle the pools then need the following, so no size has to
@@ -2041,14 +2042,14 @@ change.
 Resource                 Need at 0.95 per cycle       Need    Size
 =======================  ===========================  ======  =========
 back-invalidation        0.95 x 16                    15.2    24
-shared request entries   0.95 x 74                    70.3    84
+shared request entries   0.95 x 76                    72.2    84
 data lines               0.95 x 14 (owner victims)    13.3    32 (2 kept for back-invalidations)
 =======================  ===========================  ======  =========
 
 The unit test trk_full_stream_mesh4 (make test) runs the tracker at full size
-with these delays and one read per cycle into full sets, and measured 75
+with these delays and one read per cycle into full sets, and measured 77
 request entries, 15 back-invalidation entries and 19 data lines in use, within
-every pool. The arithmetic gives 74, 16 and 14 at a rate of 1.0. The extra data
+every pool. The arithmetic gives 76, 16 and 14 at a rate of 1.0. The extra data
 lines are held by the reads that go through the home whenever 16 lines are
 free. top_accept_rate_full_filter accepts a read in every cycle with these
 partner rates.

@@ -330,16 +330,18 @@ reasoning. None fails a test.
        latency of a loaded slice, and no test measures it.
      - Reading through the home for every such miss costs a data line and
        two memory DAT flits per read, which would halve the acceptance rate.
-   * - responses before the filter write
-     - After the way is handed over, the Comp of a CleanUnique or MakeUnique
-       and a DMT ReadNoSnp can leave before the request's filter write has
-       been queued, as for a miss into an invalid way. Only the CompData of
-       an early read waits for that write. The requester cannot hold the
-       line before the write is queued, because the flit takes at least a
-       cycle through its output register and the mesh, but no assertion
-       states it.
-     - Found by the tracker unit tests of the early read, whose checker
-       counts these cases (trk_full_early_random).
+   * - filter write behind a bypassed flit
+     - The ReadNoSnp or snoop that the stage 4 bypass offers for cycle 6 goes
+       ahead of its decision's filter write (specification section 5.2). The
+       write is then picked before every write that is not urgent, but the
+       urgent writes of other bypassed decisions take turns with it, so in a
+       long run of bypassed decisions into a bank whose write queue is full
+       the write can trail the data of a forwarding snoop. No bound is
+       stated, and only the filter-superset check of the top-level tests,
+       which allows a grace of some cycles, looks at it.
+     - Holding the bypassed flit for the write would put the filter's
+       write-queue ready on the path to TXSNP, the slice's worst path, or add
+       a cycle to the 6-cycle latency.
    * - DVM one-cycle reset test
      - dvm_d4_reset_one_cycle does not raise LINKACTIVEREQ in the first cycle
        after its reset, because the node's link comes up later in that test.
