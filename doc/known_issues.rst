@@ -31,12 +31,13 @@ dv/tests/known_failures.txt, so that make test reports it without failing.
 ========================
 
 The full size of the slice has three setup figures (syn/README.rst, sections
-4.1 and 5). On the RTL of release 1.1.1, make synth gives +163 ps worst slack
-by the path report and +28 ps by the layout estimate, with no failing
-endpoint, 521,176 cells. make sta, the placed-wire timing run of that
-netlist, gives -431.8 ps worst slack, -178,105 ps total negative slack and
-1,482 failing endpoints, so the 320 MHz target is missed by that run. The
-failing groups are listed below, with the worst slack of each.
+4.1 and 5). On the RTL of commit ed534cc, make synth gives +49.9 ps worst
+slack by the path report and +17 ps by the layout estimate, with no failing
+endpoint, 524,715 cells. make sta, the placed-wire timing run of that
+netlist, gives -604.9 ps worst slack, -69,554 ps total negative slack and 688
+failing endpoints, so the 320 MHz target is missed by that run. Release
+1.1.1 gave -431.8 ps and 1,482 endpoints. The failing groups are listed
+below, with the worst slack of each.
 
 .. list-table::
    :header-rows: 1
@@ -46,34 +47,56 @@ failing groups are listed below, with the worst slack of each.
      - Slack (ps)
      - Endpoints
      - Cause
-   * - rst_n to the address, enable and data pins of the filter RAMs
-     - -431.8
-     - 1,213
+   * - u_tracker.u_issue.s5_valid to u_link_req.u_txsnp.flit_q,
+       flitpend_q and credits
+     - -604.9
+     - 98
+     - The registered decision of the stage 4 bypass reaches the TXSNP
+       registers through the snoop engine's empty-queue bypass, across the
+       die. It also gates the memory lane and marks the urgent filter write.
+       A further register would add a cycle to the 6-cycle latency.
+   * - rxdat_flitv to the RXDAT buffer of u_link_req
+     - -302.8
+     - 109
+     - The input carries the 625 ps port budget and writes the buffer across
+       the die. It met in the run on commit b21087c, and the port and macro
+       placement of the run moves between netlists.
+   * - rst_n to the address, enable and data pins of the filter RAMs, and to
+       u_sf.s3_busy_pins
+     - -289.6
+     - 354
      - The reset input carries the 625 ps port budget and gates the
        filter's lookup and update ready, so it crosses the die to every
        filter RAM. Taking rst_n off that ready breaks the rule that no unit
        takes a transfer in reset, which the filter's unit tests check.
-   * - u_tracker.u_issue.u_snp_arb to u_link_req.u_txsnp.flit_q
-     - -217.9
-     - 7
-     - The tracker's snoop pick reaches the TXSNP flit register through the
-       snoop engine's empty-queue bypass, across the die. A further register
-       would add a cycle to the forwarded snoop, which meets the 6-cycle
-       latency target exactly.
-   * - rst_n to u_tracker.u_pipe.replay_slot, u_admit.rspq_q and the RXREQ
-       buffer of u_link_req
-     - -82.5
-     - 247
+   * - u_link_req.u_txdat.flit_q to the txdat_flit output
+     - -162.2
+     - 32
+     - The output register is placed far from its port. It met in the run
+       on commit b21087c.
+   * - rst_n to u_tracker.u_pipe.replay_slot and u_admit.rspq_q
+     - -80.5
+     - 25
      - The same reset fan-out through the ready and accept terms.
-   * - u_tracker.u_issue.u_snp_arb to u_snp.job_q
-     - -34.3
-     - 15
-     - The same snoop pick into the snoop engine's job queue.
+   * - u_tracker.u_issue.s5_valid to u_snp.job_q and job_count_q
+     - -75.9
+     - 68
+     - The same bypass valid into the snoop engine's job queue.
+   * - u_tracker.u_pipe.s4_slot to u_tracker.u_table.e_presence
+     - -0.8
+     - 2
+     - The stage 4 decision into an entry's copy of the presence vector.
+
+The path report of the reduced-size synthesis (make pnr, synth-reduced)
+fails by -2,094 ps at 942 endpoints, from u_tracker.u_pipe.replay_valid into
+the filter's stage 3, where one full-adder cell drives 18 pins. Its layout
+meets setup at both corners, whose repair sizes that net, and it passed by
++290 ps on commit b21087c. The full-size run has no such path.
 
 The path named in release 1.1, from u_link_req.u_rxdat.head_valid to the
 data buffer's poison bits, failed by -461.6 ps in make sta on the release 1.1
-netlist and now has +507.1 ps, because every line computes its own poison
-from its own registers and the RXDAT and memory flits are looked up in
+netlist and has +666.9 ps on commit ed534cc, because every line computes its
+own poison from its own registers and the RXDAT and memory flits are looked up in
 parallel. The run places the ports and the RAM macros without a floorplan of
 its own, and its figures for paths into the macros move by up to about a
 nanosecond between netlists that differ little. A full-size layout has not
@@ -168,7 +191,9 @@ The runs below were made only in part, or not at all.
      - PDR did not close on these units within 15 minutes.
    * - gate-level simulation with delays
      - The gate-level runs of make gls use no layout delays, leave out the
-       unit checkers and the filter-superset check, and run one seed.
+       unit checkers and the filter-superset check, and run one seed. That
+       seed makes no back-invalidation, so the early read ran at gate level
+       only in three runs outside the target (syn/README.rst).
      - No SDF flow was set up.
    * - full-size layout
      - make pnr places and routes the reduced size of both blocks. The full
@@ -231,8 +256,9 @@ reasoning. None fails a test.
    * - hold slack of the reduced layouts
      - The first layout of the slice on release 1.1 failed the fast corner
        by -0.45 ps on one macro write-data pin. With a hold repair margin of
-       10 ps in syn/config.mk it passes with +7.75 ps. The DVM node's fast
-       corner has +9.6 ps, with no margin set in its config.
+       10 ps in syn/config.mk the layout of commit ed534cc passes with
+       +3.91 ps, on a data-buffer RAM write-data pin. The DVM node's fast
+       corner has +11.1 ps, with no margin set in its config.
      - Detailed-route extraction moves repaired paths by a few picoseconds,
        and the repair runs before it.
    * - hold buffers at the inputs
