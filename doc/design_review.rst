@@ -603,9 +603,9 @@ fails its filter-superset invariant.
        lagged its decision by up to 78 cycles before the early read as well.
      - medium
      - A DMT ReadNoSnp or forwarding snoop from the arbiters, a CompData and
-       a Comp wait until the filter write is queued. The write of a decision
-       whose flits the stage 4 bypass offered is urgent and picked first
-       (specification section 5.2). The remaining window behind a bypassed
-       flit is listed in doc/known_issues.rst.
+       a Comp wait until the filter write is queued. The stage 4 bypass sends
+       a DMT ReadNoSnp or forwarding snoop ahead of its write only when no
+       filter write waited in the cycle before (specification section 5.2).
+       The remaining window is listed in doc/known_issues.rst.
      - top_early_line_short_full
      - passes

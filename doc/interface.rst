@@ -792,9 +792,10 @@ transaction ends.
 The presence bit of R is written by the filter write of the request's
 decision. A DMT ReadNoSnp, a forwarding snoop, a CompData or a Comp that the
 request sends later waits until that write is queued in the filter, whose
-queued writes every later lookup sees. A ReadNoSnp or snoop that leaves in
-cycle 6 (section 6) goes ahead of the write, which is then picked before any
-other waiting filter write.
+queued writes every later lookup sees. A DMT ReadNoSnp or forwarding snoop
+that leaves in cycle 6 (section 6) goes ahead of the write, but only when no
+other filter write waited in the cycle before, so that the write is queued a
+few cycles later. Otherwise it waits for the write like any other.
 Presence bits are cleared only after a snoop response, an Evict or a CopyBack
 shows that the copy is gone.
 

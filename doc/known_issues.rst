@@ -357,17 +357,16 @@ reasoning. None fails a test.
      - Reading through the home for every such miss costs a data line and
        two memory DAT flits per read, which would halve the acceptance rate.
    * - filter write behind a bypassed flit
-     - The ReadNoSnp or snoop that the stage 4 bypass offers for cycle 6 goes
-       ahead of its decision's filter write (specification section 5.2). The
-       write is then picked before every write that is not urgent, but the
-       urgent writes of other bypassed decisions take turns with it, so in a
-       long run of bypassed decisions into a bank whose write queue is full
-       the write can trail the data of a forwarding snoop. No bound is
-       stated, and only the filter-superset check of the top-level tests,
-       which allows a grace of some cycles, looks at it.
-     - Holding the bypassed flit for the write would put the filter's
-       write-queue ready on the path to TXSNP, the slice's worst path, or add
-       a cycle to the 6-cycle latency.
+     - A DMT ReadNoSnp or forwarding snoop that the stage 4 bypass sends in
+       cycle 6 goes ahead of its decision's filter write when no other filter
+       write waited in cycle 5 (specification section 5.2). The write then
+       takes its round-robin turn among writes that ask from cycle 6 on, so
+       it is queued a few cycles later, but no bound is stated. Only the
+       filter-superset check of the top-level tests, which allows a grace of
+       some cycles, looks at the order.
+     - Holding the bypassed flit for the write would add a cycle to the
+       6-cycle latency. Picking such writes first broke the tracker's
+       completion bound (make formal, trk_done).
    * - DVM one-cycle reset test
      - dvm_d4_reset_one_cycle does not raise LINKACTIVEREQ in the first cycle
        after its reset, because the node's link comes up later in that test.

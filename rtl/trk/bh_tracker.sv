@@ -724,6 +724,8 @@ module bh_tracker
   logic             la_take;
   logic [IDX_W-1:0] la_idx;
   logic             la_second_take;
+  logic             offer_valid;
+  logic [IDX_W-1:0] offer_idx;
   logic             cd_take;
   logic [IDX_W-1:0] cd_idx;
   logic             rsp_take;
@@ -823,6 +825,8 @@ module bh_tracker
       .la_idx           (la_idx),
       .la_second_take   (la_second_take),
       .la_second_idx    (dat.la_second_idx),
+      .offer_valid      (offer_valid),
+      .offer_idx        (offer_idx),
       .cd_take          (cd_take),
       .cd_idx           (cd_idx),
       .rsp_take         (rsp_take),
@@ -928,6 +932,8 @@ module bh_tracker
       .la_take          (la_take),
       .la_idx           (la_idx),
       .la_second_take   (la_second_take),
+      .offer_valid      (offer_valid),
+      .offer_idx        (offer_idx),
       .cd_take          (cd_take),
       .cd_idx           (cd_idx),
       .rsp_take         (rsp_take),

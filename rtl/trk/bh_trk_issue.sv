@@ -74,6 +74,8 @@ module bh_trk_issue
     output logic             la_take,
     output logic [IDX_W-1:0] la_idx,
     output logic             la_second_take,
+    output logic             offer_valid,
+    output logic [IDX_W-1:0] offer_idx,
     output logic             cd_take,
     output logic [IDX_W-1:0] cd_idx,
     output logic             rsp_take,
@@ -193,9 +195,8 @@ module bh_trk_issue
   logic [  IDX_W-1:0] at_arb_idx;
 
   logic               la_arb_take;
-  logic [ENTRIES-1:0] up_urgent;
-  logic [ENTRIES-1:0] up_req;
-  logic               urgent_any;
+  logic               up_go;
+  logic               s5_fwd_up;
   logic               snp_arb_take;
   logic               mem_arb_take;
   logic               la_bypass;
@@ -394,7 +395,7 @@ module bh_trk_issue
   ) u_up_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (up_req),
+      .req        (want_up),
       .take       (up_take),
       .force_valid(1'b0),
       .force_idx  ('0),
@@ -432,11 +433,13 @@ module bh_trk_issue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s5_valid <= 1'b0;
+      up_go    <= 1'b0;
       la_go    <= 1'b0;
       snp_go   <= 1'b0;
       mem_go   <= 1'b0;
     end else begin
       s5_valid <= s4_valid;
+      up_go    <= !up_busy_next;
       la_go    <= !la_busy_next;
       snp_go   <= !snp_busy_next;
       mem_go   <= !mem_busy_next;
@@ -456,6 +459,8 @@ module bh_trk_issue
       s5_mem      <= s4_read_mem;
       s5_second   <= s4_read_second;
       s5_up       <= s4_read_up;
+      s5_fwd_up   <= s4_read_up && ((s4_plan.snp_opcode == SNP_SHARED_FWD)
+                                 || (s4_plan.snp_opcode == SNP_UNIQUE_FWD));
       s5_read_idx  <= s4_read_idx;
       s5_read_line <= s4_read_line;
       s5_read_info <= s4_read_info;
@@ -463,36 +468,9 @@ module bh_trk_issue
     end
   end
 
-  // The filter write of a bypassed decision is urgent, because the flits
-  // that the bypass sent go ahead of it. Urgent writes are picked before the
-  // others. The entry of the last pick stays eligible, so a stalled offer
-  // holds.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      up_urgent <= '0;
-    end else begin
-      if (up_take) begin
-        up_urgent[up_idx] <= 1'b0;
-      end
-      if (s5_valid && s5_up) begin
-        up_urgent[s5_read_idx] <= 1'b1;
-      end
-    end
-  end
-
-  assign urgent_any = |(want_up & up_urgent);
-
-  always_comb begin
-    up_req = want_up;
-    if (urgent_any) begin
-      up_req = want_up & up_urgent;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (up_arb_idx == IDX_W'(entry)) begin
-          up_req[entry] = want_up[entry];
-        end
-      end
-    end
-  end
+  // A DMT read or forwarding snoop goes ahead of its decision's filter write
+  // only while the filter write port was idle, so that the write is queued
+  // within a few cycles. Otherwise it waits in the arbiters for the write.
 
   // The second allocation is offered only while the arbiter holds no pick,
   // so it never meets an atomic's pair
@@ -502,10 +480,16 @@ module bh_trk_issue
 
   assign la_bypass     = s5_valid && s5_la && la_go;
   assign la_byp_taken  = la_bypass && la_ready;
-  assign snp_bypass    = s5_valid && s5_snp && snp_go && (!s5_la || la_byp_taken);
+  assign snp_bypass    = s5_valid && s5_snp && snp_go && (!s5_la || la_byp_taken)
+                      && (!s5_fwd_up || up_go);
   assign snp_byp_taken = snp_bypass && job_ready;
-  assign mem_bypass    = s5_valid && s5_mem && mem_go && mem_line_ok;
+  assign mem_bypass    = s5_valid && s5_mem && mem_go && mem_line_ok
+                      && (!(s5_up && s5_read_plan.rd_dmt) || up_go);
   assign mem_byp_taken = mem_bypass && req_ready;
+
+  // A flit offered ahead of its filter write stays offered if it stalls
+  assign offer_valid   = s5_valid && s5_up && (mem_bypass || snp_bypass);
+  assign offer_idx     = s5_read_idx;
 
   // ===========================================================================
   // Data line allocation

@@ -116,6 +116,8 @@ module bh_trk_table
     input logic [IDX_W-1:0] la_idx,
     input logic             la_second_take,
     input logic [IDX_W-1:0] la_second_idx,
+    input logic             offer_valid,
+    input logic [IDX_W-1:0] offer_idx,
     input logic             cd_take,
     input logic [IDX_W-1:0] cd_idx,
     input logic             rsp_take,
@@ -334,7 +336,10 @@ module bh_trk_table
           phase[e]   <= s4_phase;
           bi_block   <= s4_bi_block;
           early_read <= s4_early;
-          offered    <= byp_valid && !s4_bi_block;
+          offered    <= 1'b0;
+        end
+        if (offer_valid && (offer_idx == ME)) begin
+          offered <= 1'b1;
         end
         if (up_take && (up_idx == ME)) begin
           offered <= 1'b0;
@@ -470,7 +475,7 @@ module bh_trk_table
 
     // A flit that can give the requester the line or a permission waits for
     // the filter write that lists it. Flits that the stage 4 bypass has
-    // already offered stay offered, and their write is picked first.
+    // already offered stay offered.
     assign forwards   = (plan[e].snp_opcode == SNP_SHARED_FWD) || (plan[e].snp_opcode == SNP_UNIQUE_FWD);
     assign write_held = flags[e].up;
     assign issue_held = write_held && !offered;
