@@ -70,6 +70,8 @@ module bh_trk_decide
   logic                     own_owner;
   logic                     other_owner;
   logic                     proceed;
+  logic                     proceed_early;
+  logic                     go;
   logic                     excl_fail;
   logic                     atomic_store;
   logic       [NUM_RNF-1:0] atomic_snooped;
@@ -153,7 +155,8 @@ module bh_trk_decide
     // it takes no way and goes ahead like a request that never allocates. The
     // monitor check arrives late, so it overrides the miss outcome last, and
     // bi_select, which steers the wide stage 4 bypass, is taken before it.
-    bi_select = bi_start;
+    bi_select     = bi_start;
+    proceed_early = proceed;
     if (excl_fail && !hit) begin
       phase    = PH_ACTIVE;
       pin      = 1'b0;
@@ -164,6 +167,10 @@ module bh_trk_decide
       proceed  = 1'b1;
     end
   end
+
+  // Only a CleanUnique waits for the monitor check, so the table of every
+  // other class is kept off that late path
+  assign go = (cls == CLS_CLEAN_UNIQUE) ? proceed : proceed_early;
 
   // ===========================================================================
   // Decision table
@@ -189,7 +196,7 @@ module bh_trk_decide
       unsupported    = 1'b1;
       flags.comp     = 1'b1;
       plan.grant_err = RESP_ERR_NDERR;
-    end else if (proceed) begin
+    end else if (go) begin
       e_write = 1'b1;
       case (cls)
         // ---------------------------------------------------------------------
