@@ -31,13 +31,14 @@ dv/tests/known_failures.txt, so that make test reports it without failing.
 ========================
 
 The full size of the slice has three setup figures (syn/README.rst, sections
-4.1 and 5). On the RTL of commit ed534cc, make synth gives +49.9 ps worst
-slack by the path report and +17 ps by the layout estimate, with no failing
-endpoint, 524,715 cells. make sta, the placed-wire timing run of that
-netlist, gives -604.9 ps worst slack, -69,554 ps total negative slack and 688
-failing endpoints, so the 320 MHz target is missed by that run. Release
-1.1.1 gave -431.8 ps and 1,482 endpoints. The failing groups are listed
-below, with the worst slack of each.
+4.1 and 5). On the RTL of commit 6c1e6d2, make synth gives +139.1 ps worst
+slack by the path report and +33 ps by the layout estimate, with no failing
+endpoint, 521,502 cells. make sta, the placed-wire timing run of that
+netlist, gives -1,037.9 ps worst slack, -369,030 ps total negative slack and
+1,005 failing endpoints, so the 320 MHz target is missed by that run. Release
+1.1.1 gave -431.8 ps and 1,482 endpoints, and the netlists of this change
+gave between -462.2 ps and -1,037.9 ps. The failing groups are listed below,
+with the worst slack of each.
 
 .. list-table::
    :header-rows: 1
@@ -47,55 +48,38 @@ below, with the worst slack of each.
      - Slack (ps)
      - Endpoints
      - Cause
-   * - u_tracker.u_issue.s5_valid to u_link_req.u_txsnp.flit_q,
-       flitpend_q and credits
-     - -604.9
-     - 98
-     - The registered decision of the stage 4 bypass reaches the TXSNP
-       registers through the snoop engine's empty-queue bypass, across the
-       die. It also gates the memory lane and marks the urgent filter write.
-       A further register would add a cycle to the 6-cycle latency.
-   * - rxdat_flitv to the RXDAT buffer of u_link_req
-     - -302.8
-     - 109
-     - The input carries the 625 ps port budget and writes the buffer across
-       the die. It met in the run on commit b21087c, and the port and macro
-       placement of the run moves between netlists.
-   * - rst_n to the address, enable and data pins of the filter RAMs, and to
-       u_sf.s3_busy_pins
-     - -289.6
-     - 354
+   * - rst_n to the address, enable and data pins of the filter RAMs
+     - -1,037.9
+     - 723
      - The reset input carries the 625 ps port budget and gates the
        filter's lookup and update ready, so it crosses the die to every
        filter RAM. Taking rst_n off that ready breaks the rule that no unit
        takes a transfer in reset, which the filter's unit tests check.
-   * - u_link_req.u_txdat.flit_q to the txdat_flit output
-     - -162.2
-     - 32
-     - The output register is placed far from its port. It met in the run
-       on commit b21087c.
-   * - rst_n to u_tracker.u_pipe.replay_slot and u_admit.rspq_q
-     - -80.5
-     - 25
-     - The same reset fan-out through the ready and accept terms.
-   * - u_tracker.u_issue.s5_valid to u_snp.job_q and job_count_q
-     - -75.9
-     - 68
-     - The same bypass valid into the snoop engine's job queue.
-   * - u_tracker.u_pipe.s4_slot to u_tracker.u_table.e_presence
-     - -0.8
-     - 2
-     - The stage 4 decision into an entry's copy of the presence vector.
-
-The path report of the reduced-size synthesis (make pnr, synth-reduced)
-fails by -2,094 ps at 942 endpoints, from u_tracker.u_pipe.replay_valid into
-the filter's stage 3, where one full-adder cell drives 18 pins. Its layout
-meets setup at both corners, whose repair sizes that net, and it passed by
-+290 ps on commit b21087c. The full-size run has no such path.
+   * - paddr to the error log and read data of u_regs
+     - -603.4
+     - 84
+     - The APB address carries the 625 ps port budget and selects the
+       register that a read returns or a write clears, across the die.
+   * - filter RAM outputs to the tracker's stage 4 slot and the filter's
+       history registers
+     - -448.6
+     - 150
+     - The run places the RAM macros without a floorplan of its own, so
+       their read data crosses the die to the tag compare.
+   * - u_tracker.u_issue.s5_valid to u_link_req.u_txsnp.flit_q
+     - -366.3
+     - 6
+     - The registered decision of the stage 4 bypass reaches the TXSNP
+       flit register through the snoop engine's empty-queue bypass. A
+       further register would add a cycle to the 6-cycle latency.
+   * - rst_n to the RXREQ buffer of u_link_req
+     - -215.5
+     - 42
+     - The same reset fan-out through the accept term of the buffer.
 
 The path named in release 1.1, from u_link_req.u_rxdat.head_valid to the
 data buffer's poison bits, failed by -461.6 ps in make sta on the release 1.1
-netlist and has +666.9 ps on commit ed534cc, because every line computes its
+netlist and has +640.0 ps on commit 6c1e6d2, because every line computes its
 own poison from its own registers and the RXDAT and memory flits are looked up in
 parallel. The run places the ports and the RAM macros without a floorplan of
 its own, and its figures for paths into the macros move by up to about a
@@ -256,8 +240,9 @@ reasoning. None fails a test.
    * - hold slack of the reduced layouts
      - The first layout of the slice on release 1.1 failed the fast corner
        by -0.45 ps on one macro write-data pin. With a hold repair margin of
-       10 ps in syn/config.mk the layout of commit ed534cc passes with
-       +3.91 ps, on a data-buffer RAM write-data pin. The DVM node's fast
+       10 ps in syn/config.mk the layout of commit 6c1e6d2 passes with
+       +7.99 ps, and hold repair after clock tree synthesis stopped at its
+       limit on the number of buffers. The DVM node's fast
        corner has +11.1 ps, with no margin set in its config.
      - Detailed-route extraction moves repaired paths by a few picoseconds,
        and the repair runs before it.

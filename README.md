@@ -208,11 +208,11 @@ Missed targets and failing tests are listed in `doc/known_issues.rst`.
 | New request accepted, address-disjoint reads, memory latency 40, filter empty | 95% of cycles | 100% (four requesters) | `make test` (top_accept_rate_empty) |
 | The same with every filter way valid                         | 95% of cycles   | 100%, 1.0 evicting reads completed per cycle | `make test` (top_accept_rate_full_filter) |
 | Retried request granted a P-credit at the saturation load    | 1,024 cycles    | 266 cycles worst, 262 for QoS 0 under a storm | `make test` (top_retry_bound, top_retry_storm) |
-| Full-size synthesis at 320 MHz, slow corner                  | no negative slack | +49.9 ps worst, no failing endpoint, +17 ps by the layout estimate, 524,715 cells | `make synth` |
-| The same netlist with wires from a placement                 | no negative slack | missed: -604.9 ps worst, 688 failing endpoints, from the tracker's stage 5 valid to TXSNP, from the RXDAT valid into its buffer and from rst_n into the filter RAMs (`doc/known_issues.rst`) | `make sta` |
-| Reduced-size place and route at 320 MHz, WC and BC corners   | routed, no DRC, no negative slack | routed, 0 DRC; setup +896 and +1,715 ps, hold +47.3 and +3.9 ps | `make pnr` |
+| Full-size synthesis at 320 MHz, slow corner                  | no negative slack | +139.1 ps worst, no failing endpoint, +33 ps by the layout estimate, 521,502 cells | `make synth` |
+| The same netlist with wires from a placement                 | no negative slack | missed: -1,037.9 ps worst, 1,005 failing endpoints, from rst_n into the filter RAMs, from paddr into the error log and from the filter RAMs into the tracker's stage 4 (`doc/known_issues.rst`) | `make sta` |
+| Reduced-size place and route at 320 MHz, WC and BC corners   | routed, no DRC, no negative slack | routed, 0 DRC; setup +719 and +1,630 ps, hold +29.1 and +8.0 ps | `make pnr` |
 | Routed reduced-size netlist against the RTL                   | equal           | equal                            | `make equiv` |
-| Gate-level runs of the reduced-size netlist                  | known outputs after reset from X, random test passes | 25 control outputs known in 284 samples, seed 11 passed (2,727 requests) | `make gls` |
+| Gate-level runs of the reduced-size netlist                  | known outputs after reset from X, random test passes | 25 control outputs known in 284 samples, seed 11 passed (2,703 requests) | `make gls` |
 | Line and branch coverage of the RTL                          | 90%             | 98.8% lines, 97.2% branches; 297 of 361 cover bins hit, 64 waived as impossible by the specification | `make coverage` |
 
 The acceptance figures assume the partner rates of section 14.1 of the specification: the SN-F
