@@ -213,7 +213,7 @@ Missed targets and failing tests are listed in `doc/known_issues.rst`.
 | Reduced-size place and route at 320 MHz, WC and BC corners   | routed, no DRC, no negative slack | routed, 0 DRC; setup +719 and +1,630 ps, hold +29.1 and +8.0 ps | `make pnr` |
 | Routed reduced-size netlist against the RTL                   | equal           | equal                            | `make equiv` |
 | Gate-level runs of the reduced-size netlist                  | known outputs after reset from X, random test passes | 25 control outputs known in 284 samples, seed 11 passed (2,703 requests) | `make gls` |
-| Line and branch coverage of the RTL                          | 90%             | 98.8% lines, 97.2% branches; 297 of 361 cover bins hit, 64 waived as impossible by the specification | `make coverage` |
+| Line and branch coverage of the RTL                          | 90%             | 99.0% lines, 98.1% branches; 306 of 370 cover bins hit, 64 waived as impossible by the specification | `make coverage` |
 
 The acceptance figures assume the partner rates of section 14.1 of the specification: the SN-F
 takes a read and delivers two DAT flits per cycle, and each RN-F takes one DAT flit and sends one
